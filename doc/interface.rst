@@ -375,8 +375,11 @@ finish time F:
 5. If the class now holds no packet, ``V[c] = 0``, ``Z[c] = 0`` and
    ``E[c] = (E[c] + 1) mod 2^16``.
 
-Software clears ``Pv`` of a flow when it enables it or changes its class. The
-inverse weight used is the one in force when the stamp is made.
+A flow-table write that enables a flow or changes its class clears its
+``Pv``. The product ``L * w`` of a packet uses the inverse weight in force in
+the cycle of the packet's enqueue transfer when the flow's weight has not
+been written since (see Requests that meet for a weight written while packets
+wait).
 
 Calendar order
 ~~~~~~~~~~~~~~
@@ -492,7 +495,8 @@ Registers
 ---------
 
 Registers are 32 bits wide at word addresses. A read of a reserved bit
-returns 0. A write to a read-only register or to an unmapped address is
+returns 0. A read of an unmapped address returns 0 with ``o_pslverr`` and
+sets ``ERROR``. A write to a read-only register or to an unmapped address is
 refused.
 
 A refused write returns ``o_pslverr``, changes nothing and sets the sticky
@@ -666,9 +670,10 @@ Requests that meet
    * - Configuration write and an enqueue transfer of an affected flow or
        class within 8 cycles of each other
      - Free. Either the old or the new value is used.
-   * - Weight write to a backlogged flow
-     - Stamps made in slots that start at least 16 cycles after the write
-       use the new weight. Earlier stamps are free.
+   * - Weight write to a flow that has packets buffered or waiting
+     - Packets transferred at least 16 cycles after the write completes use
+       the new weight. For packets transferred earlier the weight used is
+       free (old or new).
    * - Delay bound write while the class holds packets
      - Applies to packets transferred after the write. Stored due times are
        kept.

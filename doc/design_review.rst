@@ -1,0 +1,150 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it,
+and again later from the plan and the requirements alone. Each row is a case
+that broke the plan, with its fix and the test or run that covers it. A row
+whose test column says "none yet" has no test in the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The discard counter was clamped at +LW on every discard. With target 8
+       and mix 0.3 (LW = 2.4) three low discards fall per high one, so the
+       ratio comes out 25 % high.
+     - high
+     - Low discard when CNT + 1 <= LW, no clamp on ordinary discards, so CNT
+       stays in (-1, LW] and the long-run ratio is exactly LW. Clamp only
+       after a fallback discard and at an LW load.
+     - none yet
+   * - R2
+     - Every discard added every class's meter to its deficit. The high
+       classes saturated during low discards and the lowest class took every
+       high discard.
+     - high
+     - A discard updates only the deficits of its own loss priority, which
+       then sum to a constant and saturate only for classes without packets.
+     - none yet
+   * - R3
+     - Inserts were placed in the head window only before its last entry. An
+       insert behind the last entry but before a fetch in flight was skipped,
+       an append behind a held bucket tail left a stale link, and an empty
+       window never took a lone flow's restamp.
+     - high
+     - The window and the fetches in flight form a frontier. Inserts before
+       its end go into the window and cancel fetches behind them, appends
+       behind a held tail land in the window, and an empty class takes the
+       insert directly.
+     - none yet
+   * - R4
+     - The calendar search always returned the first set bucket of the zone,
+       which the window already held, so one flow per bucket fell to about
+       one removal every six cycles.
+     - medium
+     - The search starts from a position masked at all three summary levels,
+       and the walker searches from the bucket after its last entry.
+     - none yet
+   * - R5
+     - Restamping from a monotonic V = max(V, F) lost service inside a bucket,
+       and rounding each step to a whole virtual byte drifted by about 0.74
+       per packet at w = 257/256.
+     - high
+     - V is the finish time of the packet last removed, a backlogged flow is
+       restamped from its own removed finish, and finish times keep the 8
+       fraction bits of the exact product.
+     - none yet
+   * - R6
+     - The per-flow previous finish was dropped. A flow that emptied in a busy
+       class and moved to another class was stamped far from the formula.
+     - medium
+     - The previous finish is kept per flow and used only while it lies less
+       than one bucket width ahead of V. A class change or an enable clears
+       it.
+     - none yet
+   * - R7
+     - A restamp and an admission into two non-empty buckets needed more than
+       two writes per slot on one table.
+     - high
+     - Links and bucket pointers are tables of their own, and every table
+       serves at most two reads and two writes per slot (see the
+       microarchitecture notes).
+     - none yet
+   * - R8
+     - EDD compared due times pairwise modulo 2^32. Three heads spread around
+       the circle beat each other in a cycle and no class won.
+     - high
+     - The key is (due - now) as a signed number clamped to -2^30 .. 2^30 - 1,
+       delay bounds stay below 2^30, and ties go to the lowest class.
+     - none yet
+   * - R9
+     - "A full discard stays due" and "a full discard is due while occupancy
+       is above the mark" gave different traces, and the slot that chose the
+       victim was not fixed.
+     - medium
+     - The full-discard check is made afresh in every slot, nothing is
+       latched, and priority, class and victim are chosen in the slot that
+       runs the discard.
+     - none yet
+   * - R10
+     - At two-to-one overload the loss-rate ratio cannot exceed 2 / (1 - m)
+       for a low-to-high mix m below 1, so targets 8, 32 and 128 are out of
+       reach below mixes of 0.75, 0.9375 and 0.984.
+     - high (requirement)
+     - No design change. The full grid is run and the unreachable points are
+       reported against the requirement with the bound.
+     - none yet
+   * - R11
+     - A delay bound change could be applied to stored arrival times by the
+       RTL and to due times by the model.
+     - low
+     - The due time is computed at admission and stored with the descriptor,
+       so a bound change applies to later packets only.
+     - none yet
+   * - R12
+     - A previous finish from before a class restart was used as current. A
+       flow that emptied the class 4,095 times carried a finish near one
+       bucket width into the restarted class and fell a whole bucket behind
+       a fresh flow.
+     - high
+     - Each class counts its restarts in a 16-bit epoch, stored with the
+       flow's previous finish, which is used only while the epochs match.
+     - none yet
+   * - R13
+     - Insertion order within a bucket allows nearly two bucket widths of
+       unfairness where the requirement allows one (509,400 against 363,520
+       virtual bytes in the worked case).
+     - high
+     - Not fixed. The suggested fix (two lists per bucket chosen by the finish
+       time bit below the bucket index) changes the calendar order and is
+       listed as a known issue.
+     - none yet
+   * - R14
+     - An invalid descriptor was discarded without a discard credit, so the
+       discard queue could overflow and leak a handle.
+     - high
+     - Step 2 needs a free discard credit for an invalid descriptor, which
+       otherwise waits at the head of the input queue. Step 3 uses the credits
+       left after step 2.
+     - none yet
+   * - R15
+     - With one next packet held, a lone backlogged flow cannot be removed in
+       every slot, because the link read, descriptor read and multiply of the
+       packet after it take three cycles.
+     - medium
+     - A window entry holds the head packet and the next packet with its
+       product, and the next one is prefetched as soon as the record is used.
+     - none yet
+   * - R16
+     - The timing queue link needed three writes in a slot when a removal had
+       to clear the removed flow's link.
+     - high
+     - Links are never cleared. The walker finds the end of a bucket by
+       comparing with its own copy of bucket last, written like the original.
+     - none yet
