@@ -1,0 +1,34 @@
+# Loss calibration unit test
+
+ROOT      ?= $(abspath ../../..)
+BUILD_DIR ?= $(ROOT)/build/unit/loss_calib
+SEEDS     ?= $(shell cat $(ROOT)/dv/tests/cases/loss_calib_seeds.txt)
+INTERVALS ?= 4
+DELAY_CLASSES ?= 4 2
+
+SOURCES = $(ROOT)/rtl/sqm_pkg.sv \
+          $(ROOT)/rtl/sqm_loss_calib_divider.sv \
+          $(ROOT)/rtl/sqm_loss_calib.sv \
+          $(ROOT)/dv/unit/loss_calib/loss_calib_model.sv \
+          $(ROOT)/dv/unit/loss_calib/tb_loss_calib.sv
+
+VERILATOR_FLAGS = --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+                  --top-module tb_loss_calib
+
+.PHONY: test build
+test: build
+	@set -e; for n in $(DELAY_CLASSES); do for s in $(SEEDS); do \
+	  echo "loss_calib: $$n delay classes, seed $$s"; \
+	  $(BUILD_DIR)/dc$$n/tb_loss_calib +seed=$$s +intervals=$(INTERVALS) \
+	    > $(BUILD_DIR)/dc$$n/seed$$s.log 2>&1 || true; \
+	  grep -E "^(PASS|FAIL)" $(BUILD_DIR)/dc$$n/seed$$s.log | head -5; \
+	  grep -q "^PASS tb_loss_calib" $(BUILD_DIR)/dc$$n/seed$$s.log; \
+	done; done; echo "PASS loss_calib unit test"
+
+build: $(foreach n,$(DELAY_CLASSES),$(BUILD_DIR)/dc$(n)/tb_loss_calib)
+
+$(BUILD_DIR)/dc%/tb_loss_calib: $(SOURCES)
+	@echo "loss_calib: building with $* delay classes"
+	@mkdir -p $(@D)
+	verilator $(VERILATOR_FLAGS) -GNUM_DELAY_CLASSES=$* -Mdir $(@D)/obj -o ../tb_loss_calib \
+	  $(SOURCES) > $(@D)/build.log 2>&1 || (tail -20 $(@D)/build.log; exit 1)

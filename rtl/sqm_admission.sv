@@ -1,0 +1,412 @@
+// Admission
+
+module sqm_admission
+  import sqm_pkg::*;
+#(
+    parameter  int unsigned NUM_FLOWS         = 16384,
+    parameter  int unsigned NUM_CELLS         = 16384,
+    parameter  int unsigned NUM_DELAY_CLASSES = 4,
+    localparam int unsigned NUM_CLASSES       = 2 * NUM_DELAY_CLASSES,
+    localparam int unsigned FLOW_IDX_W        = $clog2(NUM_FLOWS)
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_init_done,
+    input  logic                        i_slot_phase,
+    input  logic                        i_enable,
+    input  logic      [      DUE_W-1:0] i_cycle,
+    input  logic      [    BOUND_W-1:0] i_delay_bound         [NUM_CLASSES],
+    input  logic      [        OCC_W:0] i_threshold,
+    input  logic                        i_enq_valid,
+    output logic                        o_enq_ready,
+    input  flow_id_t                    i_enq_flow,
+    input  length_t                     i_enq_length,
+    input  handle_t                     i_enq_handle,
+    output logic                        o_lookup_valid,
+    output logic      [ FLOW_IDX_W-1:0] o_lookup_flow,
+    input  flow_cfg_t                   i_lookup_cfg,
+    output adm_cand_t                   o_cand,
+    input  logic                        i_step1_valid,
+    // Only the loss priority bit of a removed class matters here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  class_id_t                   i_step1_class,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  cells_t                      i_step1_cells,
+    input  logic      [NUM_CLASSES-1:0] i_nonempty_after_step1,
+    input  logic      [            3:0] i_disc_credits,
+    input  logic                        i_want_low,
+    output logic                        o_take,
+    output logic                        o_admit,
+    output logic                        o_invalid_discard,
+    output logic                        o_discard_due,
+    output logic                        o_discard_threshold,
+    output logic      [NUM_CLASSES-1:0] o_eligible,
+    input  logic                        i_removed_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  class_id_t                   i_removed_class,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  cells_t                      i_removed_cells,
+    output logic      [        OCC_W:0] o_occupancy,
+    output logic      [        OCC_W:0] o_high_cells
+);
+
+  localparam int unsigned COUNT_W = $clog2(IN_DEPTH + 1);
+  localparam int unsigned OCC_SUM_W = OCC_W + 2;
+  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(IN_DEPTH);
+  localparam logic [OCC_SUM_W-1:0] CELL_LIMIT = OCC_SUM_W'(NUM_CELLS);
+  localparam logic [OCC_SUM_W-1:0] FULL_MARK = OCC_SUM_W'(NUM_CELLS - FULL_MARGIN);
+  localparam int unsigned CAND_W = $bits(adm_cand_t);
+
+  // Even classes are low loss priority
+  function automatic logic [NUM_CLASSES-1:0] low_mask();
+    logic [NUM_CLASSES-1:0] mask;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      mask[c] = (c % 2 == 0);
+    end
+    return mask;
+  endfunction
+
+  localparam logic [NUM_CLASSES-1:0] LOW_CLASSES = low_mask();
+
+  // Transfer waiting for its lookup
+  typedef struct packed {
+    flow_id_t flow;
+    length_t        length;
+    handle_t        handle;
+    due_t           stamp;
+  } arrival_t;
+
+  logic                      phase_a;
+  logic                      phase_b;
+
+  logic                      transfer;
+  logic                      transfer_r;
+  logic      [  COUNT_W-1:0] count_r;
+
+  arrival_t                  arrival_r;
+  logic                      arrival_valid_r;
+  logic                      known;
+
+  arrival_t                  lookup_r;
+  logic                      lookup_valid_r;
+  logic                      lookup_known_r;
+  adm_cand_t                 checked;
+  adm_cand_t                 checked_r;
+  logic                      checked_valid_r;
+  // The product field of dated_r is filled from the multiplier instead.
+  /* verilator lint_off UNUSEDSIGNAL */
+  adm_cand_t                 dated_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [  BOUND_W-1:0] bound;
+  logic                      product_valid;
+  product_t                  product;
+  adm_cand_t                 resolved;
+
+  logic                      queue_pop;
+  logic                      queue_empty;
+  adm_cand_t                 queue_head;
+  logic      [  COUNT_W-1:0] queue_count;
+
+  adm_cand_t                 cand_r;
+
+  logic      [OCC_SUM_W-1:0] occupancy_r;
+  logic      [OCC_SUM_W-1:0] high_r;
+  logic      [OCC_SUM_W-1:0] occupancy_step1;
+  logic      [OCC_SUM_W-1:0] high_step1;
+  logic      [OCC_SUM_W-1:0] occupancy_step2;
+  logic      [OCC_SUM_W-1:0] high_step2;
+  logic      [          3:0] credits_step2;
+  logic                      fits;
+  logic                      full;
+  logic                      threshold;
+  logic                      admit_r;
+  cells_t                    admit_cells_r;
+  logic                      admit_high_r;
+
+  assign phase_a = i_init_done && !i_slot_phase;
+  assign phase_b = i_init_done && i_slot_phase;
+
+  // Take at most one transfer every two cycles
+  assign o_enq_ready = i_rst_n && i_init_done && i_enable && (count_r != FULL_COUNT) && !transfer_r;
+  assign transfer = i_enq_valid && o_enq_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      transfer_r <= 1'b0;
+      count_r    <= '0;
+    end else begin
+      transfer_r <= transfer;
+      count_r    <= count_r + COUNT_W'(transfer) - COUNT_W'(o_take);
+    end
+  end
+
+  // Hold the transfer until the next phase B
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arrival_valid_r <= 1'b0;
+    end else if (transfer) begin
+      arrival_valid_r <= 1'b1;
+    end else if (phase_b) begin
+      arrival_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (transfer) begin
+      arrival_r.flow   <= i_enq_flow;
+      arrival_r.length <= i_enq_length;
+      arrival_r.handle <= i_enq_handle;
+      arrival_r.stamp  <= i_cycle;
+    end
+  end
+
+  // Look up known flows in phase B
+  assign known          = (32'(arrival_r.flow) < NUM_FLOWS);
+  assign o_lookup_valid = phase_b && arrival_valid_r && known;
+  assign o_lookup_flow  = FLOW_IDX_W'(arrival_r.flow);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_valid_r <= 1'b0;
+    end else begin
+      lookup_valid_r <= phase_b && arrival_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (phase_b && arrival_valid_r) begin
+      lookup_r       <= arrival_r;
+      lookup_known_r <= known;
+    end
+  end
+
+  // Multiply length by weight while the checks are made
+  sqm_multiplier u_multiplier (
+      .i_clk    (i_clk),
+      .i_valid  (lookup_valid_r),
+      .i_length (lookup_r.length),
+      .i_weight (i_lookup_cfg.weight),
+      .o_valid  (product_valid),
+      .o_product(product)
+  );
+
+  // Check the descriptor in the order of the reasons
+  always_comb begin
+    checked          = '0;
+    checked.valid    = 1'b1;
+    checked.flow     = lookup_r.flow;
+    checked.length   = lookup_r.length;
+    checked.handle   = lookup_r.handle;
+    checked.due      = lookup_r.stamp;
+    checked.cells    = length_cells(lookup_r.length);
+    checked.class_id = lookup_known_r ? i_lookup_cfg.class_id : '0;
+    checked.invalid  = 1'b1;
+    if (!lookup_known_r) begin
+      checked.reason = REASON_UNKNOWN_FLOW;
+    end else if (!i_lookup_cfg.enable) begin
+      checked.reason = REASON_DISABLED_FLOW;
+    end else if (lookup_r.length < length_t'(MIN_LENGTH) || lookup_r.length > length_t'(MAX_LENGTH)) begin
+      checked.reason = REASON_BAD_LENGTH;
+    end else begin
+      checked.invalid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checked_valid_r <= 1'b0;
+    end else begin
+      checked_valid_r <= lookup_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lookup_valid_r) begin
+      checked_r <= checked;
+    end
+  end
+
+  // Add the delay bound of the class to the transfer stamp
+  always_comb begin
+    bound = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (checked_r.class_id == class_id_t'(c)) begin
+        bound = i_delay_bound[c];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (checked_valid_r) begin
+      dated_r     <= checked_r;
+      dated_r.due <= checked_r.due + DUE_W'(bound);
+    end
+  end
+
+  // Product is the last field of the candidate
+  assign resolved = {dated_r[CAND_W-1:PRODUCT_W], product};
+
+  // Resolved descriptors in arrival order
+  sqm_fifo #(
+      .WIDTH(CAND_W),
+      .DEPTH(IN_DEPTH)
+  ) u_queue (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (product_valid),
+      .i_push_data(resolved),
+      .i_pop      (queue_pop),
+      .o_pop_data (queue_head),
+      .o_empty    (queue_empty),
+      // The entry count bounds the queue, so its full flag is not needed.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_full     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_count    (queue_count)
+  );
+
+  // Present the oldest descriptor for the next phase A
+  // The pipeline from transfer to queue takes exactly ENQ_LATENCY cycles up
+  // to the first eligible slot, so every queued descriptor is eligible.
+  assign queue_pop = o_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_r.valid <= 1'b0;
+    end else if (phase_b) begin
+      cand_r       <= queue_head;
+      cand_r.valid <= !queue_empty;
+    end
+  end
+
+  assign o_cand = cand_r;
+
+  // Decide step 2 from the occupancy left by step 1
+  always_comb begin
+    occupancy_step1 = occupancy_r;
+    high_step1      = high_r;
+    if (i_step1_valid) begin
+      occupancy_step1 = occupancy_r - OCC_SUM_W'(i_step1_cells);
+      if (i_step1_class[0]) begin
+        high_step1 = high_r - OCC_SUM_W'(i_step1_cells);
+      end
+    end
+  end
+
+  assign fits = (occupancy_step1 + OCC_SUM_W'(cand_r.cells) <= CELL_LIMIT);
+  assign o_admit = phase_a && cand_r.valid && !cand_r.invalid && fits;
+  assign o_invalid_discard = phase_a && cand_r.valid && cand_r.invalid && (i_disc_credits != '0);
+  assign o_take = o_admit || o_invalid_discard;
+
+  always_comb begin
+    occupancy_step2 = occupancy_step1;
+    high_step2      = high_step1;
+    o_eligible      = i_nonempty_after_step1;
+    if (o_admit) begin
+      occupancy_step2 = occupancy_step1 + OCC_SUM_W'(cand_r.cells);
+      if (cand_r.class_id[0]) begin
+        high_step2 = high_step1 + OCC_SUM_W'(cand_r.cells);
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (cand_r.class_id == class_id_t'(c)) begin
+          o_eligible[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Decide which discard is due in step 3
+  assign credits_step2 = i_disc_credits - 4'(o_invalid_discard);
+  assign full = (occupancy_step2 > FULL_MARK);
+  assign threshold = o_admit && (high_step2 > OCC_SUM_W'(i_threshold)) && i_want_low &&
+      ((o_eligible & LOW_CLASSES) != '0);
+  assign o_discard_due = phase_a && !i_step1_valid && (credits_step2 != '0) && (full || threshold);
+  assign o_discard_threshold = !full;
+
+  // Update occupancy and H at the end of phase B
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      admit_r <= 1'b0;
+    end else if (phase_a) begin
+      admit_r <= o_admit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (phase_a) begin
+      admit_cells_r <= cand_r.cells;
+      admit_high_r  <= cand_r.class_id[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occupancy_r <= '0;
+      high_r      <= '0;
+    end else if (phase_b) begin
+      occupancy_r <= occupancy_r + (admit_r ? OCC_SUM_W'(admit_cells_r) : '0) -
+          (i_removed_valid ? OCC_SUM_W'(i_removed_cells) : '0);
+      high_r <= high_r + ((admit_r && admit_high_r) ? OCC_SUM_W'(admit_cells_r) : '0) -
+          ((i_removed_valid && i_removed_class[0]) ? OCC_SUM_W'(i_removed_cells) : '0);
+    end
+  end
+
+  assign o_occupancy  = occupancy_r[OCC_W:0];
+  assign o_high_cells = high_r[OCC_W:0];
+
+`ifndef SYNTHESIS
+
+  // Check the transfer spacing
+  property p_transfer_spacing;
+    @(posedge i_clk) disable iff (!i_rst_n) transfer_r |-> !transfer;
+  endproperty
+  a_transfer_spacing :
+  assert property (p_transfer_spacing);
+
+  // Check the queue never overflows
+  property p_queue_room;
+    @(posedge i_clk) disable iff (!i_rst_n) (queue_count <= count_r) && (count_r <= FULL_COUNT);
+  endproperty
+  a_queue_room :
+  assert property (p_queue_room);
+
+  // Check the multiplier lines up with the checks
+  property p_product_aligned;
+    @(posedge i_clk) disable iff (!i_rst_n) checked_valid_r |=> product_valid;
+  endproperty
+  a_product_aligned :
+  assert property (p_product_aligned);
+
+  // Check every product lands in phase A
+  property p_product_phase;
+    @(posedge i_clk) disable iff (!i_rst_n) product_valid |-> phase_a;
+  endproperty
+  a_product_phase :
+  assert property (p_product_phase);
+
+  // Check the lookup never finds a second transfer waiting
+  property p_single_arrival;
+    @(posedge i_clk) disable iff (!i_rst_n) (transfer && arrival_valid_r) |-> phase_b;
+  endproperty
+  a_single_arrival :
+  assert property (p_single_arrival);
+
+  // Check the buffer counters stay in range
+  property p_occupancy_range;
+    @(posedge i_clk) disable iff (!i_rst_n) (occupancy_r <= CELL_LIMIT) && (high_r <= occupancy_r);
+  endproperty
+  a_occupancy_range :
+  assert property (p_occupancy_range);
+
+  // Check removals never exceed what is buffered
+  property p_removal_bound;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (phase_b && i_removed_valid) |->
+      (OCC_SUM_W'(i_removed_cells) <= occupancy_r + (admit_r ? OCC_SUM_W'(admit_cells_r) : '0));
+  endproperty
+  a_removal_bound :
+  assert property (p_removal_bound);
+
+`endif
+
+endmodule
