@@ -1,0 +1,590 @@
+// Calendar unit testbench
+
+module tb_calendar
+  import sqm_pkg::*;
+#(
+    parameter int unsigned NUM_CLASSES      = 8,
+    parameter int unsigned BUCKETS_PER_ZONE = 4096
+);
+
+  localparam int unsigned BUCKET_W = $clog2(BUCKETS_PER_ZONE);
+  localparam int unsigned SEARCH_TAG_W = 8;
+  localparam int unsigned ORDER_W = 2 * BUCKETS_PER_ZONE;
+  localparam int unsigned PHASE_CYCLES = 1500;
+
+  typedef bit [ORDER_W-1:0] order_t;
+  typedef bit [BUCKET_W-1:0] bucket_t;
+
+  typedef struct {
+    bit          valid;
+    int unsigned class_id;
+    bit          cur_zone;
+    bit          start_zone;
+    bucket_t     start_bucket;
+    bit [7:0]    tag;
+    order_t      issue_bits;
+    order_t      flight_bits;
+  } search_t;
+
+  // Start position kinds
+  typedef enum int unsigned {
+    START_ZERO,
+    START_GROUP_END,
+    START_BLOCK_END,
+    START_ZONE_END,
+    START_RANDOM,
+    START_NEAR_SET,
+    NUM_START_KINDS
+  } start_kind_e;
+
+  // Result kinds
+  typedef enum int unsigned {
+    HIT_AT_START,
+    HIT_SAME_GROUP,
+    HIT_SAME_BLOCK,
+    HIT_LATER_BLOCK,
+    HIT_OTHER_ZONE,
+    HIT_FROM_FLIGHT,
+    MISS_EMPTY_CLASS,
+    MISS_NONEMPTY_CLASS,
+    MISS_START_OTHER_ZONE,
+    NUM_HIT_KINDS
+  } hit_kind_e;
+
+  // Occupancy of the two zones at a search
+  typedef enum int unsigned {
+    ZONES_BOTH_EMPTY,
+    ZONES_START_EMPTY,
+    ZONES_OTHER_EMPTY,
+    ZONES_BOTH_SET,
+    NUM_ZONE_KINDS
+  } zone_kind_e;
+
+  // Stimulus phases
+  typedef enum int unsigned {
+    PHASE_FILL,
+    PHASE_SPARSE,
+    PHASE_ONE_ZONE,
+    PHASE_DRAIN,
+    PHASE_CLUSTER,
+    NUM_PHASES
+  } phase_e;
+
+  logic                         clk;
+  logic                         rst_n;
+  logic                         set_valid           [2];
+  class_id_t                    set_class           [2];
+  logic                         set_zone            [2];
+  logic      [    BUCKET_W-1:0] set_bucket          [2];
+  logic                         clear_valid;
+  class_id_t                    clear_class;
+  logic                         clear_zone;
+  logic      [    BUCKET_W-1:0] clear_bucket;
+  logic                         search_valid;
+  class_id_t                    search_class;
+  logic                         search_cur_zone;
+  logic                         search_start_zone;
+  logic      [    BUCKET_W-1:0] search_start_bucket;
+  logic      [SEARCH_TAG_W-1:0] search_tag;
+  logic                         result_valid;
+  logic                         result_found;
+  logic                         result_zone;
+  logic      [    BUCKET_W-1:0] result_bucket;
+  logic      [SEARCH_TAG_W-1:0] result_tag;
+  class_id_t                    probe_class         [2];
+  logic                         probe_zone          [2];
+  logic      [    BUCKET_W-1:0] probe_bucket        [2];
+  logic                         probe_set           [2];
+  logic      [ NUM_CLASSES-1:0] nonempty;
+
+  sqm_calendar #(
+      .NUM_CLASSES     (NUM_CLASSES),
+      .BUCKETS_PER_ZONE(BUCKETS_PER_ZONE),
+      .SEARCH_TAG_W    (SEARCH_TAG_W)
+  ) u_calendar (
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_set_valid          (set_valid),
+      .i_set_class          (set_class),
+      .i_set_zone           (set_zone),
+      .i_set_bucket         (set_bucket),
+      .i_clear_valid        (clear_valid),
+      .i_clear_class        (clear_class),
+      .i_clear_zone         (clear_zone),
+      .i_clear_bucket       (clear_bucket),
+      .i_search_valid       (search_valid),
+      .i_search_class       (search_class),
+      .i_search_cur_zone    (search_cur_zone),
+      .i_search_start_zone  (search_start_zone),
+      .i_search_start_bucket(search_start_bucket),
+      .i_search_tag         (search_tag),
+      .o_result_valid       (result_valid),
+      .o_result_found       (result_found),
+      .o_result_zone        (result_zone),
+      .o_result_bucket      (result_bucket),
+      .o_result_tag         (result_tag),
+      .i_probe_class        (probe_class),
+      .i_probe_zone         (probe_zone),
+      .i_probe_bucket       (probe_bucket),
+      .o_probe_set          (probe_set),
+      .o_nonempty           (nonempty)
+  );
+
+  // Reference state: one bit per (class, zone * B + bucket)
+  order_t      model_bits   [    NUM_CLASSES];
+  search_t     pending      [              $];
+  int unsigned cycle;
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned start_seen   [NUM_START_KINDS];
+  int unsigned hit_seen     [  NUM_HIT_KINDS];
+  int unsigned zone_seen    [ NUM_ZONE_KINDS];
+  int unsigned hot_class;
+  bit          hot_zone;
+  phase_e      phase;
+  int unsigned recent_class [              $];
+  bit          recent_zone  [              $];
+  bucket_t     recent_bucket[              $];
+  int unsigned resets_done;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Count a check
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("ERROR cycle %0d: %s", cycle, what);
+      end
+    end
+  endtask
+
+  function automatic int unsigned abs_index(input bit zone, input bucket_t bucket);
+    return int'(zone) * BUCKETS_PER_ZONE + int'(bucket);
+  endfunction
+
+  function automatic int unsigned order_index(input bit cur_zone, input bit zone,
+                                              input bucket_t bucket);
+    return abs_index(zone != cur_zone, bucket);
+  endfunction
+
+  // Zone order of a class bitmap for a current zone
+  function automatic order_t zone_order(input order_t bits, input bit cur_zone);
+    if (!cur_zone) begin
+      return bits;
+    end
+    return {bits[BUCKETS_PER_ZONE-1:0], bits[ORDER_W-1:BUCKETS_PER_ZONE]};
+  endfunction
+
+  function automatic bucket_t random_bucket();
+    return bucket_t'($urandom);
+  endfunction
+
+  // Pick a bucket for a set or clear in the current phase
+  task automatic pick_target(output int unsigned class_id, output bit zone, output bucket_t bucket);
+    int unsigned roll;
+    roll = $urandom_range(0, 99);
+    class_id = (roll < 70) ? hot_class : $urandom_range(0, NUM_CLASSES - 1);
+    zone = (phase == PHASE_ONE_ZONE) ? hot_zone : 1'($urandom);
+    case (phase)
+      PHASE_CLUSTER: bucket = bucket_t'(($urandom_range(0, 3) * 256) + $urandom_range(0, 40));
+      PHASE_SPARSE, PHASE_ONE_ZONE: bucket = random_bucket();
+      default: begin
+        if ((roll % 4) == 0) begin
+          bucket = bucket_t'(BUCKETS_PER_ZONE - 1 - $urandom_range(0, 3));
+        end else if ((roll % 4) == 1) begin
+          bucket = bucket_t'($urandom_range(0, 3));
+        end else begin
+          bucket = random_bucket();
+        end
+      end
+    endcase
+  endtask
+
+  // Pick a start position of a given kind
+  task automatic pick_start(input int unsigned kind, output bit zone, output bucket_t bucket);
+    zone = 1'($urandom);
+    case (kind)
+      START_ZERO: bucket = '0;
+      START_GROUP_END: bucket = bucket_t'({$urandom} | 32'hF);
+      START_BLOCK_END: bucket = bucket_t'({$urandom} | 32'hFF);
+      START_ZONE_END: bucket = '1;
+      START_NEAR_SET: begin
+        if (recent_class.size() > 0) begin
+          int unsigned pick;
+          pick   = $urandom_range(0, recent_class.size() - 1);
+          zone   = recent_zone[pick];
+          bucket = recent_bucket[pick] + bucket_t'($urandom_range(0, 4)) - bucket_t'(2);
+        end else begin
+          bucket = random_bucket();
+        end
+      end
+      default: bucket = random_bucket();
+    endcase
+  endtask
+
+  // Drive one cycle of random operations
+  task automatic drive_cycle();
+    int unsigned set_rate;
+    int unsigned clear_rate;
+    int unsigned class_id;
+    bit          zone;
+    bucket_t     bucket;
+    case (phase)
+      PHASE_FILL: begin
+        set_rate   = 60;
+        clear_rate = 15;
+      end
+      PHASE_DRAIN: begin
+        set_rate   = 2;
+        clear_rate = 95;
+      end
+      PHASE_CLUSTER: begin
+        set_rate   = 40;
+        clear_rate = 40;
+      end
+      default: begin
+        set_rate   = 8;
+        clear_rate = 10;
+      end
+    endcase
+
+    for (int i = 0; i < 2; i++) begin
+      pick_target(class_id, zone, bucket);
+      set_valid[i]  = ($urandom_range(0, 99) < set_rate);
+      set_class[i]  = class_id_t'(class_id);
+      set_zone[i]   = zone;
+      set_bucket[i] = bucket;
+    end
+    if ($urandom_range(0, 7) == 0) begin
+      set_class[1]  = set_class[0];
+      set_zone[1]   = set_zone[0];
+      set_bucket[1] = set_bucket[0];
+    end
+
+    clear_valid = ($urandom_range(0, 99) < clear_rate);
+    if ((recent_class.size() > 0) && ($urandom_range(0, 3) != 0)) begin
+      clear_class  = class_id_t'(recent_class.pop_front());
+      clear_zone   = recent_zone.pop_front();
+      clear_bucket = recent_bucket.pop_front();
+    end else begin
+      pick_target(class_id, zone, bucket);
+      clear_class  = class_id_t'(class_id);
+      clear_zone   = zone;
+      clear_bucket = bucket;
+    end
+    if ($urandom_range(0, 15) == 0) begin
+      clear_class  = set_class[0];
+      clear_zone   = set_zone[0];
+      clear_bucket = set_bucket[0];
+    end
+
+    search_valid = ($urandom_range(0, 9) != 0);
+    class_id = ($urandom_range(0, 3) != 0) ? hot_class : $urandom_range(0, NUM_CLASSES - 1);
+    search_class = class_id_t'(class_id);
+    search_cur_zone = ($urandom_range(0, 3) != 0) ? hot_zone : 1'($urandom);
+    search_tag = SEARCH_TAG_W'($urandom);
+    begin
+      int unsigned kind;
+      kind = $urandom_range(0, NUM_START_KINDS - 1);
+      pick_start(kind, zone, bucket);
+      if ($urandom_range(0, 9) < 7) begin
+        zone = search_cur_zone;
+      end
+      search_start_zone   = zone;
+      search_start_bucket = bucket;
+      if (search_valid) begin
+        start_seen[kind]++;
+      end
+    end
+
+    // Aim some in-flight sets just past the start of this search
+    if (search_valid && ($urandom_range(0, 5) == 0)) begin
+      set_valid[0]  = 1'b1;
+      set_class[0]  = search_class;
+      set_zone[0]   = search_start_zone;
+      set_bucket[0] = search_start_bucket + bucket_t'($urandom_range(0, 20));
+    end
+
+    // Aim some clears at the buckets that the searches are about to find
+    if (search_valid && ($urandom_range(0, 7) == 0)) begin
+      clear_valid  = 1'b1;
+      clear_class  = search_class;
+      clear_zone   = ($urandom_range(0, 1) == 0) ? search_start_zone : !search_start_zone;
+      clear_bucket = search_start_bucket + bucket_t'($urandom_range(0, 40));
+    end else if ((pending.size() > 0) && ($urandom_range(0, 7) == 0)) begin
+      clear_valid  = 1'b1;
+      clear_class  = class_id_t'(pending[pending.size()-1].class_id);
+      clear_zone   = pending[pending.size()-1].start_zone;
+      clear_bucket = pending[pending.size()-1].start_bucket + bucket_t'($urandom_range(0, 40));
+    end
+
+    if ((pending.size() > 0) && ($urandom_range(0, 5) == 0)) begin
+      set_valid[1]  = 1'b1;
+      set_class[1]  = class_id_t'(pending[pending.size()-1].class_id);
+      set_zone[1]   = pending[pending.size()-1].start_zone;
+      set_bucket[1] = pending[pending.size()-1].start_bucket + bucket_t'($urandom_range(0, 20));
+    end
+
+    for (int i = 0; i < 2; i++) begin
+      class_id = $urandom_range(0, NUM_CLASSES - 1);
+      if ((recent_class.size() > 0) && ($urandom_range(0, 1) == 0)) begin
+        int unsigned pick;
+        pick = $urandom_range(0, recent_class.size() - 1);
+        probe_class[i] = class_id_t'(recent_class[pick]);
+        probe_zone[i] = recent_zone[pick];
+        probe_bucket[i] = recent_bucket[pick];
+      end else begin
+        probe_class[i]  = class_id_t'(class_id);
+        probe_zone[i]   = 1'($urandom);
+        probe_bucket[i] = random_bucket();
+      end
+    end
+  endtask
+
+  // Scan the model for the expected result
+  task automatic check_result(input search_t search);
+    order_t      bits;
+    int unsigned start_pos;
+    int unsigned first_pos;
+    bit          found;
+    hit_kind_e   kind;
+    string       text;
+    bits = search.issue_bits | search.flight_bits;
+    start_pos = int'(search.start_zone != search.cur_zone) * BUCKETS_PER_ZONE +
+        int'(search.start_bucket);
+    found = 1'b0;
+    first_pos = 0;
+    for (int unsigned p = start_pos; p < ORDER_W; p++) begin
+      if (bits[p]) begin
+        found = 1'b1;
+        first_pos = p;
+        break;
+      end
+    end
+
+    if (found) begin
+      bit      zone;
+      bucket_t bucket;
+      zone   = (first_pos >= BUCKETS_PER_ZONE) ? !search.cur_zone : search.cur_zone;
+      bucket = bucket_t'(first_pos % BUCKETS_PER_ZONE);
+      $sformat(text,
+               "search class %0d cz %0d start %0d/%0d: expected %0d/%0d, seen found %0d %0d/%0d",
+               search.class_id, search.cur_zone, search.start_zone, search.start_bucket, zone,
+               bucket, result_found, result_zone, result_bucket);
+      check(result_found && (result_zone == zone) && (result_bucket == bucket), text);
+      if (!search.issue_bits[first_pos]) begin
+        kind = HIT_FROM_FLIGHT;
+      end else if (first_pos == start_pos) begin
+        kind = HIT_AT_START;
+      end else if ((first_pos / 16) == (start_pos / 16)) begin
+        kind = HIT_SAME_GROUP;
+      end else if ((first_pos / 256) == (start_pos / 256)) begin
+        kind = HIT_SAME_BLOCK;
+      end else if ((first_pos / BUCKETS_PER_ZONE) == (start_pos / BUCKETS_PER_ZONE)) begin
+        kind = HIT_LATER_BLOCK;
+      end else begin
+        kind = HIT_OTHER_ZONE;
+      end
+    end else begin
+      $sformat(text, "search class %0d cz %0d start %0d/%0d: expected none, seen found %0d %0d/%0d",
+               search.class_id, search.cur_zone, search.start_zone, search.start_bucket,
+               result_found, result_zone, result_bucket);
+      check(!result_found, text);
+      if (bits == '0) begin
+        kind = MISS_EMPTY_CLASS;
+      end else if (start_pos >= BUCKETS_PER_ZONE) begin
+        kind = MISS_START_OTHER_ZONE;
+      end else begin
+        kind = MISS_NONEMPTY_CLASS;
+      end
+    end
+    check(result_tag == search.tag, "result tag");
+    hit_seen[kind]++;
+
+    // Count the zone occupancy seen from the start zone
+    begin
+      bit start_set;
+      bit other_set;
+      start_set = (search.start_zone == search.cur_zone) ?
+          (bits[BUCKETS_PER_ZONE-1:0] != '0) : (bits[ORDER_W-1:BUCKETS_PER_ZONE] != '0);
+      other_set = (search.start_zone == search.cur_zone) ?
+          (bits[ORDER_W-1:BUCKETS_PER_ZONE] != '0) : (bits[BUCKETS_PER_ZONE-1:0] != '0);
+      zone_seen[{start_set, other_set}]++;
+    end
+  endtask
+
+  // Compare outputs with the model before this cycle's operations
+  task automatic check_outputs();
+    bit expect_result;
+    expect_result = (pending.size() == 2) && pending[0].valid;
+    check(result_valid == expect_result, "result valid");
+    if (expect_result && result_valid) begin
+      check_result(pending[0]);
+    end
+    if (pending.size() == 2) begin
+      void'(pending.pop_front());
+    end
+    for (int i = 0; i < 2; i++) begin
+      check(probe_set[i] == model_bits[int'(probe_class[i])][abs_index(
+            probe_zone[i], probe_bucket[i])], "probe");
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      check(nonempty[c] == (model_bits[c] != '0), "nonempty");
+    end
+  endtask
+
+  // Record the search and the sets in flight, then apply the operations
+  task automatic advance_model(input bit in_reset);
+    search_t search;
+    for (int i = 0; i < pending.size(); i++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (set_valid[s] && (int'(set_class[s]) == pending[i].class_id)) begin
+          pending[i].flight_bits[order_index(pending[i].cur_zone, set_zone[s], set_bucket[s])] =
+              1'b1;
+        end
+      end
+    end
+
+    if (in_reset) begin
+      pending.delete();
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        model_bits[c] = '0;
+      end
+      return;
+    end
+
+    // Issue a new search
+    search.valid = search_valid;
+    search.class_id = int'(search_class);
+    search.cur_zone = search_cur_zone;
+    search.start_zone = search_start_zone;
+    search.start_bucket = search_start_bucket;
+    search.tag = search_tag;
+    search.issue_bits = zone_order(model_bits[int'(search_class)], search_cur_zone);
+    search.flight_bits = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (set_valid[s] && (set_class[s] == search_class)) begin
+        search.flight_bits[order_index(search_cur_zone, set_zone[s], set_bucket[s])] = 1'b1;
+      end
+    end
+    pending.push_back(search);
+
+    if (clear_valid) begin
+      model_bits[int'(clear_class)][abs_index(clear_zone, clear_bucket)] = 1'b0;
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (set_valid[s]) begin
+        model_bits[int'(set_class[s])][abs_index(set_zone[s], set_bucket[s])] = 1'b1;
+        if (recent_class.size() < 64) begin
+          recent_class.push_back(int'(set_class[s]));
+          recent_zone.push_back(set_zone[s]);
+          recent_bucket.push_back(set_bucket[s]);
+        end
+      end
+    end
+  endtask
+
+  int unsigned cycles;
+  int unsigned reset_at;
+  int unsigned reset_left;
+  bit          was_in_reset;
+
+  initial begin
+    if (!$value$plusargs("cycles=%d", cycles)) begin
+      cycles = 50000;
+    end
+    $display("calendar unit test: %0d classes, %0d buckets per zone, %0d cycles", NUM_CLASSES,
+             BUCKETS_PER_ZONE, cycles);
+
+    rst_n = 1'b0;
+    passed = 0;
+    failed = 0;
+    resets_done = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      model_bits[c] = '0;
+    end
+    hot_class = 0;
+    hot_zone = 1'b0;
+    phase = PHASE_FILL;
+    reset_at = cycles / 2 + $urandom_range(0, 100);
+    reset_left = 0;
+    was_in_reset = 1'b1;
+
+    for (cycle = 0; cycle < cycles + 4; cycle++) begin
+      bit in_reset;
+      @(negedge clk);
+
+      // Hold reset at the start and once in mid-traffic
+      in_reset = (cycle < 4) || (reset_left > 0);
+      if (cycle == reset_at) begin
+        reset_left = 3;
+        in_reset   = 1'b1;
+        resets_done++;
+        $display("cycle %0d: reset under traffic", cycle);
+      end
+      if (reset_left > 0) begin
+        reset_left--;
+      end
+      if (cycle >= cycles) begin
+        phase = PHASE_SPARSE;
+      end
+
+      // Rotate the stimulus phase
+      if ((cycle % PHASE_CYCLES) == 0) begin
+        phase = phase_e'($urandom_range(0, NUM_PHASES - 1));
+        hot_class = $urandom_range(0, NUM_CLASSES - 1);
+        hot_zone = 1'($urandom);
+      end
+      if ((cycle % 5000) == 0) begin
+        $display("cycle %0d: %0d passed, %0d failed", cycle, passed, failed);
+      end
+
+      drive_cycle();
+      if (cycle >= cycles) begin
+        search_valid = 1'b0;
+      end
+      rst_n = !in_reset;
+      #1;
+
+      // Outputs of the first reset cycle still come from the state before it
+      if (!in_reset || !was_in_reset) begin
+        check_outputs();
+      end else if (cycle > 0) begin
+        check(!result_valid, "result valid in reset");
+        check(nonempty == '0, "nonempty in reset");
+      end
+      advance_model(in_reset);
+      was_in_reset = in_reset;
+    end
+
+    // Require every start and result kind to have been exercised
+    for (int k = 0; k < NUM_START_KINDS; k++) begin
+      $display("start %-16s %0d", start_kind_e'(k), start_seen[k]);
+      check(start_seen[k] > 0, "start kind never issued");
+    end
+    for (int k = 0; k < NUM_HIT_KINDS; k++) begin
+      $display("result %-22s %0d", hit_kind_e'(k), hit_seen[k]);
+      check(hit_seen[k] > 0, "result kind never seen");
+    end
+    for (int k = 0; k < NUM_ZONE_KINDS; k++) begin
+      $display("zones %-18s %0d", zone_kind_e'(k), zone_seen[k]);
+      check(zone_seen[k] > 0, "zone occupancy never seen");
+    end
+    check(resets_done == 1, "reset under traffic");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,7 @@
+`verilator_config
+
+// The package declares constants for every unit, so most are unused here.
+lint_off -rule UNUSEDPARAM -file "*sqm_pkg.sv"
+
+// Testbench enums and random picks are wider than the fields they feed.
+lint_off -rule UNUSEDSIGNAL -file "*tb_calendar.sv"

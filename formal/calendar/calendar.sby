@@ -1,0 +1,15 @@
+[options]
+mode prove
+depth 5
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS --top calendar_proof sqm_pkg.sv sqm_calendar.sv calendar_proof.sv
+prep -top calendar_proof
+
+[files]
+../../rtl/sqm_pkg.sv
+../../rtl/sqm_calendar.sv
+calendar_proof.sv
