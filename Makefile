@@ -1,0 +1,118 @@
+# Slushy-QM build
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+
+BUILD_DIR := build
+FILELIST := rtl/sqm.f
+TOP := sqm_top
+
+# Shipped builds
+BUILDS := default min
+PARAMS_default := NUM_FLOWS=16384 NUM_CELLS=16384 NUM_DELAY_CLASSES=4 BUCKETS_PER_ZONE=4096
+PARAMS_min := NUM_FLOWS=1024 NUM_CELLS=2048 NUM_DELAY_CLASSES=2 BUCKETS_PER_ZONE=1024
+
+# Lint waivers that cannot sit in the RTL, one reason per line
+VERILATOR_WAIVERS := $(wildcard lint/waivers.vlt)
+
+VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP)
+# A cast to a parameter width is a no-op in some builds only, so slang's
+# useless-cast warning is off.
+SLANG_LINT := slang --top $(TOP) -Wextra -Wno-useless-cast -Werror --error-limit=0 --quiet
+VERIBLE_FORMAT := verible-verilog-format --flagfile=.verible-format
+
+# Formatted sources
+FORMAT_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
+
+# Unit tests, one command each
+UNIT_TESTS := calendar loss_calib
+TEST_calendar := dv/unit/calendar/run.sh
+TEST_loss_calib := make -C dv/unit/loss_calib test
+
+REGRESSION := dv/run_regress.sh
+
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
+
+.PHONY: help lint elab test formal synth check-filelist check-unit-tests \
+	$(LINT_VERILATOR) $(LINT_SLANG) lint-format
+
+help:
+	@echo "Targets: lint elab test formal synth"
+
+check-filelist:
+	@test -f $(FILELIST) || { echo "FAIL: missing $(FILELIST)"; exit 1; }
+
+# Lint every shipped build
+lint: $(LINT_VERILATOR) $(LINT_SLANG) lint-format
+	@echo "PASS: lint"
+
+$(LINT_VERILATOR): lint-verilator-%: check-filelist
+	$(VERILATOR_LINT) $(addprefix -G,$(PARAMS_$*)) $(VERILATOR_WAIVERS) -F $(FILELIST)
+
+$(LINT_SLANG): lint-slang-%: check-filelist
+	$(SLANG_LINT) $(addprefix -G,$(PARAMS_$*)) -F $(FILELIST)
+
+lint-format:
+	@test -n "$(FORMAT_FILES)" || { echo "FAIL: no SystemVerilog files under rtl/ or dv/"; exit 1; }
+	@echo "$(VERIBLE_FORMAT) --verify on $(words $(FORMAT_FILES)) files"
+	@status=0; \
+	for file in $(FORMAT_FILES); do \
+	  if ! $(VERIBLE_FORMAT) --verify $$file >/dev/null 2>&1; then \
+	    echo "FAIL: $$file is not formatted"; \
+	    $(VERIBLE_FORMAT) $$file | diff -u $$file - | head -n 20 || true; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# Elaborate the default build and check it for latches, loops and bad nets
+ELAB_DIR := $(BUILD_DIR)/elab
+
+elab: check-filelist
+	@mkdir -p $(ELAB_DIR)
+	ELAB_TOP=$(TOP) ELAB_JSON=$(ELAB_DIR)/$(TOP).json \
+	  ELAB_SLANG_ARGS="$(addprefix -G,$(PARAMS_default)) -F $(FILELIST)" \
+	  yosys -q -l $(ELAB_DIR)/elab.log -c syn/elab.tcl \
+	  || { echo "FAIL: elab, see $(ELAB_DIR)/elab.log"; exit 1; }
+	scripts/check_undriven.py $(ELAB_DIR)/$(TOP).json
+	@echo "PASS: elab"
+
+# Run the unit tests and the top-level regression
+check-unit-tests:
+	@for dir in $(wildcard dv/unit/*/); do \
+	  unit=$$(basename $$dir); \
+	  case " $(UNIT_TESTS) " in \
+	    *" $$unit "*) ;; \
+	    *) echo "FAIL: $$dir has no test command in the Makefile"; exit 1 ;; \
+	  esac; \
+	done
+
+test: check-filelist check-unit-tests
+	scripts/run_tests.sh $(BUILD_DIR)/test $(foreach unit,$(UNIT_TESTS),"$(unit)=$(TEST_$(unit))") \
+	  "regression=$(REGRESSION)"
+
+# Run every proof
+FORMAL_PROOFS = $(sort $(wildcard formal/*/*.sby))
+
+formal:
+	@test -n "$(FORMAL_PROOFS)" || { echo "FAIL: no proof under formal/"; exit 1; }
+	@status=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  name=$$(basename $$proof .sby); \
+	  echo "cd $$(dirname $$proof) && sby -f -d $(CURDIR)/$(BUILD_DIR)/formal/$$name $$name.sby"; \
+	  if (cd $$(dirname $$proof) && sby -f -d $(CURDIR)/$(BUILD_DIR)/formal/$$name $$name.sby >/dev/null); then \
+	    echo "PASS: $$name"; \
+	  else \
+	    tail -n 5 $(BUILD_DIR)/formal/$$name/logfile.txt; \
+	    echo "FAIL: $$name"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# Synthesize and time the default build (outside CI)
+synth: check-filelist
+	syn/run_synth.sh $(BUILD_DIR)/synth $(PARAMS_default)
