@@ -1,0 +1,141 @@
+// Scheduling core types
+
+package sqm_departure_pkg;
+
+  import sqm_pkg::*;
+
+  // Widest index of every build
+  localparam int unsigned DESC_MAX_W = 14;
+  localparam int unsigned BUCKET_MAX_W = 12;
+
+  typedef logic [DESC_MAX_W-1:0] desc_id_t;
+  typedef logic [BUCKET_MAX_W-1:0] bucket_t;
+
+  // Flow state table word
+  typedef struct packed {
+    logic     busy;
+    desc_id_t tail;
+    finish_t  prev_finish;
+    epoch_t   prev_epoch;
+    logic     prev_valid;
+  } flow_state_t;
+
+  // Descriptor table word
+  typedef struct packed {
+    handle_t handle;
+    length_t length;
+    due_t    due;
+  } desc_t;
+
+  // Descriptor link table word
+  typedef struct packed {
+    logic     valid;
+    desc_id_t next;
+    length_t  length;
+  } desc_link_t;
+
+  // Timing queue entry table word
+  typedef struct packed {
+    finish_t  finish;
+    desc_id_t head;
+  } tq_entry_t;
+
+  // Calendar position of a finish time
+  typedef struct packed {
+    logic    zone;
+    bucket_t bucket;
+  } position_t;
+
+  // Head window entry
+  typedef struct packed {
+    flow_id_t flow;
+    position_t      position;
+    finish_t        finish;
+    weight_t        weight;
+    flow_id_t       link;
+    logic           is_last;
+    logic           ready;
+    desc_id_t       head_desc;
+    handle_t        handle;
+    length_t        length;
+    due_t           due;
+    logic           next_valid;
+    desc_id_t       next_desc;
+    length_t        next_length;
+    logic           next_product_ready;
+    logic           product_stale;
+    product_t       next_product;
+  } window_entry_t;
+
+  // Descriptor data arriving for a fetched entry
+  typedef struct packed {
+    flow_id_t flow;
+    desc_t          head;
+    desc_link_t     next;
+  } fill_t;
+
+  // Product of a next packet arriving for a held entry
+  typedef struct packed {
+    flow_id_t flow;
+    desc_id_t next_desc;
+    weight_t weight;
+    product_t product;
+  } product_fill_t;
+
+  // Next packet whose product needs the current weight
+  typedef struct packed {
+    flow_id_t flow;
+    desc_id_t next_desc;
+    length_t length;
+    weight_t weight;
+  } refresh_t;
+
+  // Walker fetch in flight
+  typedef struct packed {
+    logic           valid;
+    class_id_t      class_id;
+    flow_id_t flow;
+    position_t      position;
+  } fetch_slot_t;
+
+  // Entry fetched by the walker
+  typedef struct packed {
+    flow_id_t flow;
+    position_t      position;
+    finish_t        finish;
+    weight_t        weight;
+    desc_id_t       head_desc;
+    flow_id_t       link;
+    logic           is_last;
+  } fetch_t;
+
+  // Packet appended to a held flow
+  typedef struct packed {
+    flow_id_t flow;
+    desc_id_t desc;
+    length_t length;
+    weight_t weight;
+    product_t product;
+  } append_t;
+
+  // Insert of a stamped flow into the tables
+  typedef struct packed {
+    logic           valid;
+    logic           restamp;
+    class_id_t      class_id;
+    position_t      position;
+    flow_id_t flow;
+    finish_t        finish;
+    desc_id_t       head_desc;
+    weight_t        weight;
+    logic           empty;
+  } insert_t;
+
+  // Walker scanner state
+  typedef enum logic [1:0] {
+    SCAN_END     = 2'd0,
+    SCAN_PENDING = 2'd1,
+    SCAN_FLIGHT  = 2'd2
+  } scan_state_e;
+
+endpackage
