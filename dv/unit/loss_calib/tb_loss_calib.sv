@@ -151,7 +151,8 @@ module tb_loss_calib;
     div_start = 1'b1;
     @(negedge clk);
     div_start = 1'b0;
-    while (div_busy) begin
+    // Stop waiting past the budget so that a divider that hangs fails the run
+    while (div_busy && waited <= int'(DIVIDER_BUDGET)) begin
       @(negedge clk);
       waited++;
     end

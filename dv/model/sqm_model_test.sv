@@ -1,0 +1,394 @@
+// Reference model directed test
+
+// The test passes whole int values into the model's fields on purpose.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module sqm_model_test;
+  import sqm_model_pkg::*;
+
+  localparam int unsigned FLOWS = 1024;
+  localparam int unsigned CELLS = 2048;
+  localparam int unsigned DELAY_CLASSES = 2;
+  localparam int unsigned BUCKETS = 1024;
+  localparam int unsigned INIT = 2048;
+
+  localparam int unsigned EV_ENQ = 0;
+  localparam int unsigned EV_WRITE = 1;
+
+  typedef struct packed {
+    logic [31:0] cycle;
+    logic [1:0]  kind;
+    logic [31:0] a;
+    logic [31:0] b;
+    logic [31:0] c;
+  } event_t;
+
+  sqm_model model;
+  event_t events[$];
+  int unsigned tx_seen[$];
+  out_entry_t disc_seen[$];
+  int unsigned failures;
+  int unsigned mac_open_cycle;
+  int unsigned mac_single_takes[$];
+  int unsigned disc_open_cycle;
+
+  function automatic int unsigned flow_word(bit enable, int unsigned class_id, int unsigned weight);
+    return {enable, 3'b0, 3'(class_id), 25'(weight)};
+  endfunction
+
+  function automatic void enq(int unsigned cycle, int unsigned flow, int unsigned length,
+                              int unsigned handle);
+    event_t ev;
+    ev.cycle = cycle;
+    ev.kind = 2'(EV_ENQ);
+    ev.a = flow;
+    ev.b = length;
+    ev.c = handle;
+    events.push_back(ev);
+  endfunction
+
+  function automatic void wr(int unsigned cycle, int unsigned address, int unsigned data);
+    event_t ev;
+    ev.cycle = cycle;
+    ev.kind = 2'(EV_WRITE);
+    ev.a = address;
+    ev.b = data;
+    ev.c = 0;
+    events.push_back(ev);
+  endfunction
+
+  // Run the model over cycles with a MAC and buffer manager that open at set cycles
+  function automatic void run(int unsigned cycles);
+    model.reset();
+    tx_seen.delete();
+    disc_seen.delete();
+    for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+      foreach (events[i]) begin
+        if (events[i].cycle == cycle && events[i].kind == 2'(EV_ENQ))
+          model.enqueue(cycle, events[i].a, events[i].b, events[i].c);
+      end
+      foreach (events[i]) begin
+        if (events[i].cycle == cycle && events[i].kind == 2'(EV_WRITE))
+          if (model.apb_write(cycle, events[i].a, events[i].b, 4'hF))
+            $display(
+                "  write 0x%05h = 0x%08h refused in cycle %0d", events[i].a, events[i].b, cycle
+            );
+      end
+      if ((cycle >= mac_open_cycle || cycle inside {mac_single_takes}) &&
+          model.tx_expected.size() != 0 &&
+          model.next_slot_cycle() - 2 >= longint'(INIT + 2 * model.tx_expected[0].slot + 4)) begin
+        tx_seen.push_back(model.tx_expected[0].handle);
+        void'(model.tx_expected.pop_front());
+        model.tx_transfer(cycle);
+      end
+      if (cycle >= disc_open_cycle && model.disc_expected.size() != 0) begin
+        disc_seen.push_back(model.disc_expected[0]);
+        void'(model.disc_expected.pop_front());
+        model.disc_transfer(cycle);
+      end
+      if (longint'(cycle) + 1 == model.next_slot_cycle()) model.step_slot();
+      if (model.error_text != "") begin
+        $display("FAIL model self-check: %s", model.error_text);
+        failures++;
+        model.error_text = "";
+      end
+    end
+  endfunction
+
+  function automatic void expect_tx(string name, int unsigned expected[$]);
+    string seen_text;
+    string expected_text;
+    seen_text = "";
+    expected_text = "";
+    foreach (tx_seen[i]) seen_text = {seen_text, $sformatf(" %0h", tx_seen[i])};
+    foreach (expected[i]) expected_text = {expected_text, $sformatf(" %0h", expected[i])};
+    if (tx_seen != expected) begin
+      $display("  %s: transmit order mismatch\n    expected%s\n    seen    %s", name,
+               expected_text, seen_text);
+      failures++;
+    end else $display("  %s: transmit order%s", name, seen_text);
+  endfunction
+
+  function automatic void expect_disc(string name, int unsigned handles[$], int unsigned reasons[$],
+                                      int unsigned classes[$]);
+    bit bad;
+    bad = disc_seen.size() != handles.size();
+    foreach (handles[i]) begin
+      if (i < disc_seen.size() && (disc_seen[i].handle != 20'(handles[i]) ||
+                                   disc_seen[i].reason != 3'(reasons[i]) ||
+                                   disc_seen[i].class_id != 3'(classes[i])))
+        bad = 1;
+    end
+    foreach (disc_seen[i]) $display("    discard %s", entry_text(disc_seen[i]));
+    if (bad) begin
+      $display("  %s: discard mismatch, expected %0d entries", name, handles.size());
+      foreach (handles[i])
+      $display(
+          "    expected handle=0x%05h reason=%0d class=%0d", handles[i], reasons[i], classes[i]
+      );
+      failures++;
+    end else $display("  %s: %0d discards as expected", name, handles.size());
+  endfunction
+
+  function automatic void expect_value(string name, longint seen, longint expected);
+    if (seen != expected) begin
+      $display("  %s: expected %0d, seen %0d", name, expected, seen);
+      failures++;
+    end
+  endfunction
+
+  // Add eight filler packets that use up the transmit credits
+  function automatic void fillers(int unsigned cycle);
+    for (int unsigned i = 0; i < 8; i++) enq(cycle + 2 * i, 0, 64, 32'h100 + i);
+  endfunction
+
+  initial begin
+    int unsigned order  [$];
+    int unsigned handles[$];
+    int unsigned reasons[$];
+    int unsigned classes[$];
+
+    failures = 0;
+    model = new(FLOWS, CELLS, DELAY_CLASSES, BUCKETS);
+
+    // Fair queueing within one class
+    $display("case fair_queueing");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(12, 32'h84, 16);
+    wr(INIT, 32'h10000, flow_word(1, 0, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
+    wr(INIT + 2, 32'h10008, flow_word(1, 0, 512));
+    wr(INIT + 3, 32'h1000C, flow_word(1, 0, 1024));
+    fillers(2100);
+    for (int unsigned i = 0; i < 3; i++) begin
+      enq(2200 + 6 * i, 1, 256, 32'h11 + i);
+      enq(2202 + 6 * i, 2, 256, 32'h21 + i);
+      enq(2204 + 6 * i, 3, 256, 32'h31 + i);
+    end
+    mac_open_cycle  = 2400;
+    disc_open_cycle = 0;
+    run(3000);
+    order = {
+      32'h100,
+      32'h101,
+      32'h102,
+      32'h103,
+      32'h104,
+      32'h105,
+      32'h106,
+      32'h107,
+      32'h11,
+      32'h21,
+      32'h12,
+      32'h13,
+      32'h31,
+      32'h22,
+      32'h23,
+      32'h32,
+      32'h33
+    };
+    expect_tx("fair_queueing", order);
+
+    // Same arrivals with the MAC always ready leave in arrival order
+    $display("case arrival_order");
+    mac_open_cycle = 0;
+    run(3000);
+    order = {
+      32'h100,
+      32'h101,
+      32'h102,
+      32'h103,
+      32'h104,
+      32'h105,
+      32'h106,
+      32'h107,
+      32'h11,
+      32'h21,
+      32'h31,
+      32'h12,
+      32'h22,
+      32'h32,
+      32'h13,
+      32'h23,
+      32'h33
+    };
+    expect_tx("arrival_order", order);
+
+    // Earliest due date across classes
+    $display("case earliest_due_date");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(12, 32'h80, 1000);
+    wr(14, 32'h90, 100);
+    wr(INIT, 32'h10000, flow_word(1, 0, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
+    wr(INIT + 2, 32'h10008, flow_word(1, 2, 256));
+    fillers(2100);
+    enq(2200, 1, 100, 32'hA);
+    enq(2202, 2, 100, 32'hB);
+    enq(2204, 1, 100, 32'hC);
+    enq(2206, 2, 100, 32'hD);
+    enq(2300, 1, 100, 32'hE);
+    enq(3200, 2, 100, 32'hF);
+    mac_open_cycle = 3400;
+    run(4000);
+    order = {
+      32'h100,
+      32'h101,
+      32'h102,
+      32'h103,
+      32'h104,
+      32'h105,
+      32'h106,
+      32'h107,
+      32'hB,
+      32'hD,
+      32'hA,
+      32'hC,
+      32'hE,
+      32'hF
+    };
+    expect_tx("earliest_due_date", order);
+
+    // Invalid descriptors of every reason
+    $display("case invalid");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(INIT, 32'h10004, flow_word(1, 0, 256));
+    wr(INIT + 1, 32'h10014, flow_word(0, 3, 0));
+    enq(2100, 1500, 100, 32'h1);
+    enq(2102, 5, 100, 32'h2);
+    enq(2104, 1, 63, 32'h3);
+    enq(2106, 1, 9217, 32'h4);
+    enq(2108, 5, 10, 32'h5);
+    enq(2110, 1, 64, 32'h6);
+    enq(2112, 1, 9216, 32'h7);
+    mac_open_cycle  = 0;
+    disc_open_cycle = 2400;
+    run(3000);
+    handles = {32'h1, 32'h2, 32'h3, 32'h4, 32'h5};
+    reasons = {
+      REASON_UNKNOWN_FLOW,
+      REASON_DISABLED_FLOW,
+      REASON_BAD_LENGTH,
+      REASON_BAD_LENGTH,
+      REASON_DISABLED_FLOW
+    };
+    classes = {0, 3, 0, 0, 3};
+    expect_disc("invalid", handles, reasons, classes);
+    order = {32'h6, 32'h7};
+    expect_tx("invalid", order);
+    expect_value("DISCARD_UNKNOWN", model.discard_unknown, 1);
+    expect_value("DISCARD_DISABLED[3]", model.discard_disabled[3], 2);
+    expect_value("DISCARD_LENGTH[0]", model.discard_length[0], 2);
+    expect_value("ADMITTED[0]", model.admitted[0], 2);
+
+    // Full discards with a fallback to the low priority
+    $display("case full_discard");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(INIT, 32'h10000, flow_word(1, 0, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
+    fillers(2100);
+    for (int unsigned i = 0; i < 58; i++) enq(2200 + 2 * i, 1, 9216, 32'h1000 + i);
+    mac_open_cycle  = 100000;
+    disc_open_cycle = 0;
+    run(3000);
+    handles = {32'h1000, 32'h1001, 32'h1002, 32'h1003};
+    reasons = {REASON_PUSHOUT_FULL, REASON_PUSHOUT_FULL, REASON_PUSHOUT_FULL, REASON_PUSHOUT_FULL};
+    classes = {0, 0, 0, 0};
+    expect_disc("full_discard", handles, reasons, classes);
+    expect_value("occupancy", model.occupancy, 54 * 36);
+    expect_value("CNT", model.discard_count, 32'h1_0000);
+    expect_value("fallbacks", model.stat_fallback, 3);
+
+    // One threshold discard, then CNT + 1 > LW stops them
+    $display("case threshold_discard");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(12, 32'h10, 10);
+    wr(INIT, 32'h10000, flow_word(1, 0, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
+    wr(INIT + 2, 32'h10008, flow_word(1, 1, 256));
+    fillers(2100);
+    enq(2200, 1, 256, 32'h51);
+    enq(2202, 1, 256, 32'h52);
+    for (int unsigned i = 0; i < 11; i++) enq(2204 + 2 * i, 2, 256, 32'h60 + i);
+    enq(2230, 1, 256, 32'h53);
+    enq(2232, 2, 256, 32'h6B);
+    mac_open_cycle = 100000;
+    run(3000);
+    handles = {32'h51};
+    reasons = {REASON_PUSHOUT_THRESHOLD};
+    classes = {0};
+    expect_disc("threshold_discard", handles, reasons, classes);
+    expect_value("H", model.high_cells, 12);
+    expect_value("CNT", model.discard_count, 32'h1_0000);
+
+    // A flow that empties and refills within one bucket restarts from its previous finish
+    $display("case previous_finish");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(12, 32'h84, 16);
+    wr(INIT, 32'h10000, flow_word(1, 0, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 300));
+    wr(INIT + 2, 32'h1000C, flow_word(1, 0, 256));
+    wr(INIT + 3, 32'h10010, flow_word(1, 0, 256));
+    fillers(2100);
+    enq(2200, 1, 256, 32'hB1);
+    enq(2202, 3, 256, 32'hC1);
+    enq(2204, 3, 256, 32'hC2);
+    enq(2206, 3, 256, 32'hC3);
+    mac_single_takes = {2300, 2320};
+    enq(2400, 1, 420, 32'hB2);
+    enq(2410, 4, 400, 32'hD1);
+    mac_open_cycle = 2500;
+    run(3000);
+    mac_single_takes.delete();
+    order = {
+      32'h100,
+      32'h101,
+      32'h102,
+      32'h103,
+      32'h104,
+      32'h105,
+      32'h106,
+      32'h107,
+      32'hB1,
+      32'hC1,
+      32'hC2,
+      32'hD1,
+      32'hB2,
+      32'hC3
+    };
+    expect_tx("previous_finish", order);
+
+    // Meters after one interval and the loss weight load 32 slots later
+    $display("case loss_weight");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(INIT, 32'h10004, flow_word(1, 0, 256));
+    wr(INIT + 1, 32'h10008, flow_word(1, 1, 256));
+    for (int unsigned i = 0; i < 10; i++) enq(2100 + 20 * i, 1, 100, 32'h200 + i);
+    for (int unsigned i = 0; i < 5; i++) enq(2110 + 20 * i, 2, 100, 32'h300 + i);
+    mac_open_cycle = 0;
+    run(INIT + 2 * (32768 + 32) - 1);
+    expect_value("M[0]", model.meter[0], 640);
+    expect_value("M[1]", model.meter[1], 320);
+    expect_value("LW before the load", model.loss_weight, 32'h1_0000);
+    run(INIT + 2 * (32768 + 32));
+    expect_value("LW after the load", model.loss_weight, 32'h10_0000);
+    run(INIT + 2 * (2 * 32768));
+    expect_value("M[0] after an idle interval", model.meter[0], 480);
+    expect_value("M[1] after an idle interval", model.meter[1], 240);
+
+    if (failures == 0) $display("PASS sqm_model_test");
+    else $display("FAIL sqm_model_test %0d failures", failures);
+    if (failures != 0) $fatal(1, "model test failed");
+    $finish;
+  end
+
+endmodule

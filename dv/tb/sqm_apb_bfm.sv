@@ -1,0 +1,116 @@
+// APB master
+
+// Testbench processes update their own state with blocking assignments and
+// hand port values to int-based tasks, so these warnings are waived here.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+// State starts at a known value, BFM outputs are driven by the clocked process
+// and by the directed tasks, and task results are used only in part.
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off MULTIDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module sqm_apb_bfm (
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    output logic        o_psel,
+    output logic        o_penable,
+    output logic        o_pwrite,
+    output logic [17:0] o_paddr,
+    output logic [31:0] o_pwdata,
+    output logic [ 3:0] o_pstrb,
+    output logic [ 2:0] o_pprot,
+    input  logic [31:0] i_prdata,
+    input  logic        i_pready,
+    input  logic        i_pslverr
+);
+
+  bit busy = 0;
+  bit verbose = 0;
+
+  initial verbose = $test$plusargs("verbose");
+
+  initial begin
+    o_psel = 0;
+    o_penable = 0;
+    o_pwrite = 0;
+    o_paddr = 0;
+    o_pwdata = 0;
+    o_pstrb = 0;
+    o_pprot = 0;
+  end
+
+  // Run one access; aborted is set when a reset ends it
+  task automatic access (input bit write, input logic [17:0] address, input logic [31:0] data,
+                         input logic [3:0] strobe, output logic [31:0] read_data, output bit slverr,
+                         output bit aborted);
+    while (busy) @(posedge i_clk);
+    busy = 1;
+    aborted = 0;
+    read_data = 0;
+    slverr = 0;
+
+    // Setup phase
+    o_psel <= 1;
+    o_penable <= 0;
+    o_pwrite <= write;
+    o_paddr <= address;
+    o_pwdata <= write ? data : 32'($urandom);
+    o_pstrb <= write ? strobe : 4'($urandom);
+    o_pprot <= 3'($urandom);
+    @(posedge i_clk);
+
+    // Access phase until ready
+    o_penable <= 1;
+    forever begin
+      @(posedge i_clk);
+      if (!i_rst_n) begin
+        aborted = 1;
+        break;
+      end
+      if (i_pready) break;
+    end
+    read_data = i_prdata;
+    slverr = i_pslverr;
+    if (verbose) begin
+      string kind;
+      kind = write ? "write" : "read";
+      if (aborted) kind = {kind, " aborted by reset"};
+      $display("[%0t] APB %s 0x%05h data 0x%08h PSLVERR %0b", $time, kind, address,
+               write ? data : read_data, slverr);
+    end
+    // Idle one cycle so that the next setup phase is not merged with this release
+    o_psel <= 0;
+    o_penable <= 0;
+    if (!aborted) @(posedge i_clk);
+    busy = 0;
+  endtask
+
+  task automatic write(input logic [17:0] address, input logic [31:0] data, output bit slverr);
+    logic [31:0] unused_data;
+    bit aborted;
+    access (1, address, data, 4'hF, unused_data, slverr, aborted);
+  endtask
+
+  task automatic write_strobe(input logic [17:0] address, input logic [31:0] data,
+                              input logic [3:0] strobe, output bit slverr);
+    logic [31:0] unused_data;
+    bit aborted;
+    access (1, address, data, strobe, unused_data, slverr, aborted);
+  endtask
+
+  task automatic read(input logic [17:0] address, output logic [31:0] data, output bit slverr);
+    bit aborted;
+    access (0, address, 32'h0, 4'h0, data, slverr, aborted);
+  endtask
+
+  // Drop an access cut by reset
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_psel <= 0;
+      o_penable <= 0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,132 @@
+# Slushy-QM verification
+
+The top-level testbench drives `sqm_top` through bus-functional models of the
+switch fabric, the MAC scheduler, the packet buffer manager and an APB master.
+A transaction-level reference model, written from `doc/interface.rst`, steps
+the slots of the specification from the cycles of the port transfers and
+predicts every transmit and discard. The scoreboard compares each transfer
+with the prediction, in order, and stops at the first difference.
+
+## Running the regression
+
+```
+dv/run_regress.sh [list]
+```
+
+The script first builds and runs the model's own directed test, then builds
+the testbench once per configuration named in the list and runs every line in
+parallel. The list defaults to `dv/tests/cases/regress.txt`. Each run prints
+one line, and the script ends with `N passed, N failed`. It exits with 1 when
+a run fails that is not listed in `dv/tests/cases/known_failures.txt`. Runs
+that are listed there still run and print `KNOWN-FAIL`.
+
+| Variable | Default | Meaning |
+|---|---|---|
+| `BUILD_DIR` | `build/verif` | build and log folder |
+| `JOBS` | `nproc` | parallel runs |
+| `RUN_TIMEOUT` | 1200 | seconds before a run is killed |
+
+Logs are written to `<BUILD_DIR>/<config>/logs/<test>.<seed>.log`.
+
+| Configuration | Flows | Cells | Delay classes | Buckets per zone |
+|---|---|---|---|---|
+| `default` | 16384 | 16384 | 4 | 4096 |
+| `min` | 1024 | 2048 | 2 | 1024 |
+
+A line of the list holds the configuration, the test, the seed and any
+plusargs. You can run one test by hand from the build folder:
+
+```
+build/verif/min/obj/tb +test=overload +seed=5 +cycles=120000
+```
+
+A run ends with one line, `PASS <test> seed=<n> ...` or `FAIL <test>
+seed=<n> cycle=<c> ...` with the expected and the seen value, and a failing
+run exits non-zero. An assertion inside the RTL stops the simulator before
+the testbench can print its line, so the script then reports the first
+`%Error` line of the log instead.
+
+The acceptance runs of 200,000 packets per seed are listed in
+`dv/tests/cases/long.txt`. They take about 15 minutes each at the default
+size, so you run them apart from the regression:
+
+```
+BUILD_DIR=build/verif/long RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/long.txt
+```
+
+## Plusargs
+
+| Plusarg | Meaning |
+|---|---|
+| `+test=NAME` | test to run |
+| `+seed=N` | seed of `$urandom` |
+| `+packets=N` | descriptors to send before the drain |
+| `+cycles=N` | run for N cycles instead of a packet count |
+| `+flows=N` | enabled flows of `all_classes` (48 by default) |
+| `+resets=N` | resets under traffic in `reset` (1 by default) |
+| `+load=N` | offered load of `all_classes` in percent of 100 Gb/s |
+| `+length=N` | fixed packet length of `all_classes` |
+| `+mac_stall=N`, `+disc_busy=N` | stall draws per 1000 cycles of the MAC and the buffer manager |
+| `+threshold=N` | `THRESHOLD` of `all_classes` |
+| `+extreme_weights` | every inverse weight is 1 or the largest that passes the check |
+| `+extreme_bounds` | delay bounds of 0, 2^30 - 1 and near 2^29 |
+| `+extreme_ratio` | `overload` with a threshold near 0 and a target ratio of 0, 0xFFFF or a few units |
+| `+watchdog=N` | cycles without a transfer that fail the run (50000) |
+| `+max_cycles=N` | longest run in cycles (4000000) |
+| `+trace` | print every transfer |
+| `+verbose` | print every APB access |
+| `+verilator+rand+reset+2` | start from random flop values |
+
+## Tests
+
+| Test | What it does |
+|---|---|
+| `one_class` | One class. A hand-computed order of 17 packets on weights 1, 1/2 and 1/4 is checked directly, then random traffic with the MAC always ready. |
+| `all_classes` | Every class, random bucket shifts, delay bounds, inverse weights from 1/256 to 100000 (integer and with fraction bits), shares spanning 1 to 1000, bursty traffic and random MAC stalls. |
+| `random_init` | As `all_classes`, meant to run from random initial state. |
+| `overload` | Two-to-one offered load with a stalling MAC, a random threshold and target ratio, and discard backpressure, so that full and threshold pushouts and loss-weight loads happen. |
+| `invalid` | A third of the descriptors are invalid for each reason, with the discard stream stalled for long stretches. |
+| `reset` | Reset under traffic with the output streams stalled at random, register writes during the sweep, a flow-table write and an enqueue waiting at its end, then traffic again. |
+| `due_wrap` | The cycle counter is written near 2^32, near 2^31 and at random while packets wait, so that due times wrap and EDD keys clamp. |
+| `config_change` | Delay bounds are changed under traffic, and weights, classes and enables of drained flows are rewritten. |
+| `full_mark` | Occupancy is brought exactly to the full mark, jumbos are sent on top until the discard credits run out, and the buffer is then filled exactly so that the next descriptor waits. |
+| `epoch_wrap` | A flow empties its class, the class restarts 65535 more times until its epoch wraps, and the flow's previous finish is used again, which a hand-computed order checks. |
+| `registers` | Reset values, read-back, every kind of refused write, and the sticky `ERROR` bit. |
+| `unmapped_read` | Reads of unmapped addresses. |
+
+## Checks
+
+The scoreboard checks, on every cycle:
+
+- every transmit and discard against the model (handle, length, flow, class
+  and reason);
+- every APB write's `PSLVERR` and every read's data against the model, where
+  counters and status may read as at the end of either of the two slots that
+  the specification allows;
+- handle conservation, so that every accepted handle comes back exactly once;
+- per-flow order, where a packet may leave on one stream before an older
+  packet of its flow that waits on the other stream, but never on the same
+  stream;
+- the valid/ready rules of the three streams and of APB (as concurrent
+  assertions), quiet outputs during reset and during the initialization
+  sweep, and the conditions under which `o_enq_ready` may be high;
+- that no entry is offered before S(k) + 4 of the slot k that decided it, and
+  that an entry with nothing ahead of it is offered within 1000 cycles even
+  while ready is held low;
+- CNT between -max(LW, 1.0) and LW after every slot, in the model, and the
+  CNT and LW registers against the model on every read.
+
+A watchdog fails a run in which nothing moves for 50000 cycles while work is
+pending. At the end of each test the traffic stops, the block drains, and
+every status register and counter is read and checked.
+
+## Reference model
+
+`dv/model/sqm_model_pkg.sv` holds the model. It derives every constant from
+the specification and the four build parameters. `dv/model/sqm_model_test.sv`
+runs it alone on directed cases whose results were worked out by hand:
+fair queueing within one class, arrival order with the MAC always ready,
+earliest due date across classes with a tie, invalid descriptors of every
+reason, full discards with a fallback, a single threshold discard, a flow
+that refills within one bucket and restarts from its previous finish, and the
+meters and loss weight of one interval.
