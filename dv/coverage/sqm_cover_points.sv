@@ -1,0 +1,207 @@
+// Test plan cover points
+
+// The cover points look into the units by hierarchical reference, so they are
+// bound into sqm_top and compiled only by the coverage build.
+module sqm_cover_points
+  import sqm_pkg::*;
+#(
+    parameter int unsigned NUM_CLASSES = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_tx_valid,
+    input logic i_tx_ready,
+    input logic i_disc_valid,
+    input logic i_disc_ready
+);
+
+  // Admission and discard decisions
+  logic full_due;
+  logic threshold_due;
+  logic threshold_without_low;
+  logic buffer_full_wait;
+  logic jumbo_at_full_mark;
+  logic discard_without_credit;
+  logic invalid_takes_last_credit;
+
+  assign full_due = u_admission.o_discard_due && u_admission.full;
+  assign threshold_due = u_admission.o_discard_due && !u_admission.full;
+  assign threshold_without_low = u_admission.o_admit && !u_admission.full &&
+      (32'(u_admission.high_step2) > 32'(u_admission.i_threshold)) && u_admission.i_want_low &&
+      ((u_admission.o_eligible & u_admission.LOW_CLASSES) == '0);
+  assign buffer_full_wait = u_admission.phase_a && u_admission.cand_r.valid &&
+      !u_admission.cand_r.invalid && !u_admission.fits;
+  assign jumbo_at_full_mark = u_admission.o_admit && (u_admission.cand_r.cells == 36) &&
+      (u_admission.occupancy_step1 == u_admission.FULL_MARK);
+  assign discard_without_credit = u_admission.phase_a && !u_admission.i_step1_valid &&
+      (u_admission.credits_step2 == '0) && (u_admission.full || u_admission.threshold);
+  assign invalid_takes_last_credit = u_admission.o_invalid_discard &&
+      (u_admission.i_disc_credits == 4'd1) && !u_admission.i_step1_valid &&
+      (u_admission.full || u_admission.threshold);
+
+  cp_full_discard :
+  cover property (@(posedge i_clk) full_due);
+  cp_threshold_discard :
+  cover property (@(posedge i_clk) threshold_due);
+  cp_threshold_without_low :
+  cover property (@(posedge i_clk) threshold_without_low);
+  cp_buffer_full_wait :
+  cover property (@(posedge i_clk) buffer_full_wait);
+  cp_jumbo_at_full_mark :
+  cover property (@(posedge i_clk) jumbo_at_full_mark);
+  cp_discard_without_credit :
+  cover property (@(posedge i_clk) discard_without_credit);
+  cp_invalid_takes_last_credit :
+  cover property (@(posedge i_clk) invalid_takes_last_credit);
+
+  // Invalid descriptors of each reason
+  logic invalid_unknown;
+  logic invalid_disabled;
+  logic invalid_length;
+
+  assign invalid_unknown = u_admission.o_invalid_discard &&
+      (u_admission.cand_r.reason == REASON_UNKNOWN_FLOW);
+  assign invalid_disabled = u_admission.o_invalid_discard &&
+      (u_admission.cand_r.reason == REASON_DISABLED_FLOW);
+  assign invalid_length = u_admission.o_invalid_discard &&
+      (u_admission.cand_r.reason == REASON_BAD_LENGTH);
+
+  cp_invalid_unknown_flow :
+  cover property (@(posedge i_clk) invalid_unknown);
+  cp_invalid_disabled_flow :
+  cover property (@(posedge i_clk) invalid_disabled);
+  cp_invalid_bad_length :
+  cover property (@(posedge i_clk) invalid_length);
+
+  // Loss priority choice and loss weight
+  logic discard_run;
+  logic fallback_discard;
+  logic high_discard;
+  logic weight_load_clamps;
+
+  assign discard_run = u_loss_calib.phase_a && u_loss_calib.i_discard_run;
+  assign fallback_discard = discard_run && u_loss_calib.fallback;
+  assign high_discard = discard_run && u_loss_calib.discard_high && !u_loss_calib.fallback;
+  assign weight_load_clamps = u_loss_calib.lw_load &&
+      (u_loss_calib.cnt_load != u_loss_calib.cnt_wide);
+
+  cp_fallback_discard :
+  cover property (@(posedge i_clk) fallback_discard);
+  cp_high_discard :
+  cover property (@(posedge i_clk) high_discard);
+  cp_weight_load :
+  cover property (@(posedge i_clk) u_loss_calib.lw_load);
+  cp_weight_load_clamps_count :
+  cover property (@(posedge i_clk) weight_load_clamps);
+
+  // Virtual time, zones and class restarts
+  logic zone_flip;
+  logic zone_flip_back;
+  logic epoch_wrap;
+  logic restart_by_departure;
+  logic restart_by_pushout;
+
+  always_comb begin
+    zone_flip      = 1'b0;
+    zone_flip_back = 1'b0;
+    epoch_wrap     = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (u_virtual_time.i_phase_b && u_virtual_time.o_zone_flip[c] &&
+          (u_virtual_time.virtual_nxt[c] != '0)) begin
+        zone_flip      = 1'b1;
+        zone_flip_back = zone_flip_back || !u_virtual_time.zone_nxt[c];
+      end
+      if (u_virtual_time.i_phase_b && (u_virtual_time.epoch_r[c] == '1) &&
+          (u_virtual_time.epoch_nxt[c] == '0)) begin
+        epoch_wrap = 1'b1;
+      end
+    end
+  end
+
+  assign restart_by_departure = u_virtual_time.i_phase_b && u_virtual_time.i_step1_valid &&
+      u_virtual_time.i_step1_empty;
+  assign restart_by_pushout = u_virtual_time.i_phase_b && u_virtual_time.i_step3_valid &&
+      u_virtual_time.i_step3_empty;
+
+  cp_zone_flip :
+  cover property (@(posedge i_clk) zone_flip);
+  cp_zone_flip_back :
+  cover property (@(posedge i_clk) zone_flip_back);
+  cp_epoch_wrap :
+  cover property (@(posedge i_clk) epoch_wrap);
+  cp_restart_by_departure :
+  cover property (@(posedge i_clk) restart_by_departure);
+  cp_restart_by_pushout :
+  cover property (@(posedge i_clk) restart_by_pushout);
+
+  // Removals that meet
+  logic      pushout_seen_r;
+  class_id_t pushout_class_r;
+  logic      departure_after_pushout;
+  logic      admitted_pushout;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pushout_seen_r  <= 1'b0;
+      pushout_class_r <= '0;
+    end else if (u_virtual_time.i_phase_b) begin
+      pushout_seen_r  <= u_virtual_time.i_step3_valid;
+      pushout_class_r <= u_virtual_time.i_step3_class;
+    end
+  end
+
+  assign departure_after_pushout = u_virtual_time.i_phase_b && u_virtual_time.i_step1_valid &&
+      pushout_seen_r && (u_virtual_time.i_step1_class == pushout_class_r);
+  assign admitted_pushout = u_departure.phase_b && u_departure.admitted_pushout;
+
+  cp_departure_after_pushout :
+  cover property (@(posedge i_clk) departure_after_pushout);
+  cp_pushout_of_admitted :
+  cover property (@(posedge i_clk) admitted_pushout);
+
+  // Earliest due date keys
+  logic key_clamped_low;
+  logic key_clamped_high;
+  logic due_wrapped;
+
+  always_comb begin
+    key_clamped_low  = 1'b0;
+    key_clamped_high = 1'b0;
+    due_wrapped      = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (u_departure.u_edd.i_head_valid[c]) begin
+        key_clamped_low = key_clamped_low || (u_departure.u_edd.key[c] == KEY_MIN);
+        key_clamped_high = key_clamped_high || (u_departure.u_edd.key[c] == KEY_MAX);
+        due_wrapped = due_wrapped || ((u_departure.u_edd.i_head_due[c] < u_departure.u_edd.i_now) &&
+            (u_departure.u_edd.key[c] > 0));
+      end
+    end
+  end
+
+  cp_key_clamped_low :
+  cover property (@(posedge i_clk) key_clamped_low);
+  cp_key_clamped_high :
+  cover property (@(posedge i_clk) key_clamped_high);
+  cp_due_wrap :
+  cover property (@(posedge i_clk) due_wrapped);
+
+  // Port backpressure and reset under traffic
+  cp_transmit_stall :
+  cover property (@(posedge i_clk) i_tx_valid && !i_tx_ready);
+  cp_discard_stall :
+  cover property (@(posedge i_clk) i_disc_valid && !i_disc_ready);
+  cp_reset_with_packets :
+  cover property (@(posedge i_clk) !i_rst_n && (u_admission.o_occupancy != '0));
+
+endmodule
+
+bind sqm_top sqm_cover_points #(
+    .NUM_CLASSES(NUM_CLASSES)
+) u_cover_points (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_tx_valid  (o_tx_valid),
+    .i_tx_ready  (i_tx_ready),
+    .i_disc_valid(o_disc_valid),
+    .i_disc_ready(i_disc_ready)
+);
