@@ -176,8 +176,8 @@ build.
      - 66
    * - descriptor link
      - descriptor
-     - next descriptor of the flow and its length
-     - 28
+     - next descriptor of the flow, its length and a valid bit
+     - 29
    * - free list
      - position
      - free descriptor numbers
@@ -240,10 +240,10 @@ removed.
      - walker entering a bucket (two)
      - insert into an empty bucket (two)
    * - bucket last
-     - restamp append, new-flow append
+     - restamp append
      - restamp insert, new-flow insert
    * - bucket last (walker copy)
-     - walker fetch (two)
+     - walker fetch, new-flow append
      - restamp insert, new-flow insert
 
 Head windows
@@ -268,3 +268,15 @@ after the frontier's end is left to the walker, which finds it through the
 tables and the calendar. An append to the bucket of an entry that the walker
 has already found to be the bucket's last lands right behind it, so it is
 placed into the window and clears that entry's last flag.
+
+The admission candidate carries the product of the packet but not the weight.
+``sqm_departure`` therefore keeps a short queue of looked-up weights that runs
+in step with the input queue, so that a newly backlogged flow's window entry
+has the weight for its restamps. A flow-table write of a weight is also sent
+to every held entry and fetch in flight of that flow, and their products of
+the next packet are computed again.
+
+An insert's table writes are issued in the slot after its stamp, the first
+insert in phase A and the second in phase B. The walker does one table fetch
+and one calendar search per slot, shared by every class, and serves first the
+class that holds the fewest entries.

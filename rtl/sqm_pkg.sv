@@ -88,25 +88,25 @@ package sqm_pkg;
 
   // Descriptor at the head of the input queue
   typedef struct packed {
-    logic      valid;
-    logic      invalid;
-    reason_e   reason;
-    flow_id_t  flow;
-    class_id_t class_id;
-    length_t   length;
-    cells_t    cells;
-    handle_t   handle;
-    due_t      due;
-    product_t  product;
+    logic           valid;
+    logic           invalid;
+    reason_e        reason;
+    flow_id_t flow;
+    class_id_t      class_id;
+    length_t        length;
+    cells_t         cells;
+    handle_t        handle;
+    due_t           due;
+    product_t       product;
   } adm_cand_t;
 
   // Output descriptor of the transmit and discard streams
   typedef struct packed {
-    handle_t   handle;
-    length_t   length;
-    flow_id_t  flow;
+    handle_t handle;
+    length_t length;
+    flow_id_t flow;
     class_id_t class_id;
-    reason_e   reason;
+    reason_e reason;
   } out_desc_t;
 
   // Per-slot events for the counters

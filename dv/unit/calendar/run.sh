@@ -13,6 +13,7 @@ command -v verilator >/dev/null || { echo "FAIL: verilator not found"; exit 1; }
 [ -r "$cases" ] || { echo "FAIL: $cases not found"; exit 1; }
 
 # Build each configuration once
+mkdir -p "$build"
 configs=$(grep -v '^#' "$cases" | awk 'NF { print $1 "_" $2 }' | sort -u)
 for config in $configs; do
   classes=${config%_*}

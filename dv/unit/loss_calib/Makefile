@@ -17,13 +17,17 @@ VERILATOR_FLAGS = --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-styl
 
 .PHONY: test build
 test: build
-	@set -e; for n in $(DELAY_CLASSES); do for s in $(SEEDS); do \
+	@passed=0; failed=0; \
+	for n in $(DELAY_CLASSES); do for s in $(SEEDS); do \
 	  echo "loss_calib: $$n delay classes, seed $$s"; \
 	  $(BUILD_DIR)/dc$$n/tb_loss_calib +seed=$$s +intervals=$(INTERVALS) \
 	    > $(BUILD_DIR)/dc$$n/seed$$s.log 2>&1 || true; \
 	  grep -E "^(PASS|FAIL)" $(BUILD_DIR)/dc$$n/seed$$s.log | head -5; \
-	  grep -q "^PASS tb_loss_calib" $(BUILD_DIR)/dc$$n/seed$$s.log; \
-	done; done; echo "PASS loss_calib unit test"
+	  if grep -q "^PASS tb_loss_calib" $(BUILD_DIR)/dc$$n/seed$$s.log; then \
+	    passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; done; \
+	echo "loss_calib: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0 && test $$passed -gt 0
 
 build: $(foreach n,$(DELAY_CLASSES),$(BUILD_DIR)/dc$(n)/tb_loss_calib)
 
