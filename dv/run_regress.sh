@@ -24,6 +24,8 @@ config_params() {
   case "$1" in
     default) echo "16384 16384 4 4096" ;;
     min) echo "1024 2048 2 1024" ;;
+    flows_max) echo "16384 2048 4 1024" ;;
+    cells_max) echo "1024 16384 2 4096" ;;
     *) return 1 ;;
   esac
 }

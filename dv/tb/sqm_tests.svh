@@ -438,7 +438,14 @@ task automatic test_reset();
     flow = fresh_flow();
     fork
       u_fabric.send_any(fresh_flow(), 100);
-      write_ok(ADDR_FLOW + 18'(4 * flow), flow_word(0, 3, 256));
+      if ($urandom % 2 == 0) begin
+        write_ok(ADDR_FLOW + 18'(4 * flow), flow_word(0, 3, 256));
+      end else begin
+        // Register read whose access phase is the first cycle after the sweep
+        while (now_cycle() < longint'(INIT_CYCLES) - 1) @(posedge clk);
+        read_reg(ADDR_STATUS, data);
+        tb_note($sformatf("STATUS read 0x%08h in the first cycle after the sweep", data));
+      end
     join
     tb_note($sformatf(
             "first accesses after the sweep: enqueue in cycle %0d, write done by %0d",
@@ -867,6 +874,8 @@ initial begin
   end
 end
 
+`include "sqm_tests_corner.svh"
+
 // Test selection
 initial begin
   string name;
@@ -900,6 +909,17 @@ initial begin
     "config_change": test_config_change();
     "full_mark": test_full_mark();
     "epoch_wrap": test_epoch_wrap();
+    "restart_prev_finish": test_restart_prev_finish();
+    "class_move": test_class_move();
+    "bound_change": test_bound_change();
+    "full_mark_jumbo": test_full_mark_jumbo();
+    "mark_recovers": test_mark_recovers();
+    "same_packet": test_same_packet();
+    "no_low_packet": test_no_low_packet();
+    "invalid_last_credit": test_invalid_last_credit();
+    "lone_flow_rate": test_lone_flow_rate();
+    "one_flow_per_bucket": test_one_flow_per_bucket();
+    "many_flows_bucket": test_many_flows_bucket();
     default: tb_fail("unknown test");
   endcase
 end

@@ -32,6 +32,8 @@ Logs are written to `<BUILD_DIR>/<config>/logs/<test>.<seed>.log`.
 |---|---|---|---|---|
 | `default` | 16384 | 16384 | 4 | 4096 |
 | `min` | 1024 | 2048 | 2 | 1024 |
+| `flows_max` | 16384 | 2048 | 4 | 1024 |
+| `cells_max` | 1024 | 16384 | 2 | 4096 |
 
 A line of the list holds the configuration, the test, the seed and any
 plusargs. You can run one test by hand from the build folder:
@@ -53,6 +55,10 @@ size, so you run them apart from the regression:
 ```
 BUILD_DIR=build/verif/long RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/long.txt
 ```
+
+Two more configurations put `NUM_FLOWS` and `NUM_CELLS` at opposite ends, so
+that the sweep length follows the other parameter. Their runs are in
+`dv/tests/cases/params.txt`.
 
 ## Plusargs
 
@@ -86,7 +92,7 @@ BUILD_DIR=build/verif/long RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/lon
 | `random_init` | As `all_classes`, meant to run from random initial state. |
 | `overload` | Two-to-one offered load with a stalling MAC, a random threshold and target ratio, and discard backpressure, so that full and threshold pushouts and loss-weight loads happen. |
 | `invalid` | A third of the descriptors are invalid for each reason, with the discard stream stalled for long stretches. |
-| `reset` | Reset under traffic with the output streams stalled at random, register writes during the sweep, a flow-table write and an enqueue waiting at its end, then traffic again. |
+| `reset` | Reset under traffic with the output streams stalled at random, register writes during the sweep, an enqueue in the first cycle after it together with either a waiting flow-table write or a register read whose access phase is that cycle, then traffic again. `+resets=N` repeats the reset. |
 | `due_wrap` | The cycle counter is written near 2^32, near 2^31 and at random while packets wait, so that due times wrap and EDD keys clamp. |
 | `config_change` | Delay bounds are changed under traffic, and weights, classes and enables of drained flows are rewritten. |
 | `full_mark` | Occupancy is brought exactly to the full mark, jumbos are sent on top until the discard credits run out, and the buffer is then filled exactly so that the next descriptor waits. |
