@@ -375,8 +375,9 @@ finish time F:
 5. If the class now holds no packet, ``V[c] = 0``, ``Z[c] = 0`` and
    ``E[c] = (E[c] + 1) mod 2^16``.
 
-A flow-table write that enables a flow or changes its class clears its
-``Pv``. The product ``L * w`` of a packet uses the inverse weight in force in
+A flow-table write that enables a disabled flow or changes the class of a
+flow clears its ``Pv``. A write that leaves an enabled flow enabled in its
+class keeps ``Pv``. The product ``L * w`` of a packet uses the inverse weight in force in
 the cycle of the packet's enqueue transfer when the flow's weight has not
 been written since (see Requests that meet for a weight written while packets
 wait).
@@ -442,9 +443,10 @@ is low priority. For a full discard, the wanted priority is low when
 eligible, the other priority is used and the discard is a fallback discard.
 
 A low discard adds 1.0 to CNT and a high discard subtracts LW. After a
-fallback discard, CNT is then clamped to the range -LW to LW. An ordinary
-discard is never clamped, so CNT stays above -1.0 and at most LW while both
-priorities hold packets.
+fallback discard, CNT is then clamped to the range -LW to LW. The sum is
+computed exactly before the clamp. An ordinary discard is never clamped.
+CNT therefore stays within -max(LW, 1.0) to LW, and while both priorities
+hold packets an ordinary discard keeps it above -1.0 once it is there.
 
 Victim class
 ~~~~~~~~~~~~
@@ -674,6 +676,10 @@ Requests that meet
      - Packets transferred at least 16 cycles after the write completes use
        the new weight. For packets transferred earlier the weight used is
        free (old or new).
+   * - Class change of a flow that has a descriptor in the input queue
+     - Free. The waiting descriptor can be admitted into either class, so
+       software must let the flow's descriptors drain before it changes the
+       class.
    * - Delay bound write while the class holds packets
      - Applies to packets transferred after the write. Stored due times are
        kept.
