@@ -36,11 +36,11 @@ REGRESSION := dv/run_regress.sh
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
-.PHONY: help lint elab test formal synth check-filelist check-unit-tests \
+.PHONY: help lint elab test long formal coverage mutants synth check-filelist check-unit-tests \
 	$(LINT_VERILATOR) $(LINT_SLANG) lint-format
 
 help:
-	@echo "Targets: lint elab test formal synth"
+	@echo "Targets: lint elab test long formal coverage mutants synth"
 
 check-filelist:
 	@test -f $(FILELIST) || { echo "FAIL: missing $(FILELIST)"; exit 1; }
@@ -94,6 +94,10 @@ test: check-filelist check-unit-tests
 	scripts/run_tests.sh $(BUILD_DIR)/test $(foreach unit,$(UNIT_TESTS),"$(unit)=$(TEST_$(unit))") \
 	  "regression=$(REGRESSION)"
 
+# Acceptance runs of the exact schedule, 20 seeds of 200,000 packets (outside CI)
+long: check-filelist
+	BUILD_DIR=$(BUILD_DIR)/long RUN_TIMEOUT=7200 $(REGRESSION) dv/tests/cases/long.txt
+
 # Run every proof
 FORMAL_PROOFS = $(sort $(wildcard formal/*/*.sby))
 
@@ -112,6 +116,14 @@ formal:
 	  fi; \
 	done; \
 	exit $$status
+
+# Line and branch coverage of the top-level regression
+coverage: check-filelist
+	scripts/coverage.sh
+
+# Apply each mutant of the table to a copy and run its test
+mutants: check-filelist
+	scripts/mutants/run.py --jobs $$(nproc) --timeout 1500
 
 # Synthesize and time the default build (outside CI)
 synth: check-filelist
