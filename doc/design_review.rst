@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it,
 and again later from the plan and the requirements alone. Each row is a case
-that broke the plan, with its fix and the test or run that covers it. A row
-whose test column says "none yet" has no test in the suite.
+that broke the plan, with its fix and the test or run that covers it. Where
+the last column says that a run or measurement is not built, that part of
+the case has no test yet.
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +24,9 @@ whose test column says "none yet" has no test in the suite.
      - Low discard when CNT + 1 <= LW, no clamp on ordinary discards, so CNT
        stays in (-1, LW] and the long-run ratio is exactly LW. Clamp only
        after a fallback discard and at an LW load.
-     - none yet
+     - Loss-calibration unit test (counter rule, fallback clamps and loads
+       against its model), ``no_low_packet`` and the ``overload`` runs against
+       the reference model. The loss-ratio runs are not built.
    * - R2
      - Every discard added every class's meter to its deficit. The high
        classes saturated during low discards and the lowest class took every
@@ -31,7 +34,9 @@ whose test column says "none yet" has no test in the suite.
      - high
      - A discard updates only the deficits of its own loss priority, which
        then sum to a constant and saturate only for classes without packets.
-     - none yet
+     - Loss-calibration unit test (deficits of one priority against its model)
+       at 2 and 4 delay classes. The 10 % class-equality measurement is not
+       built.
    * - R3
      - Inserts were placed in the head window only before its last entry. An
        insert behind the last entry but before a fetch in flight was skipped,
@@ -42,7 +47,10 @@ whose test column says "none yet" has no test in the suite.
        its end go into the window and cancel fetches behind them, appends
        behind a held tail land in the window, and an empty class takes the
        insert directly.
-     - none yet
+     - ``many_flows_bucket``, ``one_flow_per_bucket``, the regression's window
+       cover points (insert before the frontier end, append behind a held tail,
+       window overflow) in ``make coverage``, and the assertion that every
+       class holding packets has its head in the window.
    * - R4
      - The calendar search always returned the first set bucket of the zone,
        which the window already held, so one flow per bucket fell to about
@@ -50,7 +58,9 @@ whose test column says "none yet" has no test in the suite.
      - medium
      - The search starts from a position masked at all three summary levels,
        and the walker searches from the bucket after its last entry.
-     - none yet
+     - Calendar unit test (every start-position case, both zones),
+       ``formal/calendar`` (unbounded), and ``one_flow_per_bucket`` (one
+       removal per slot measured).
    * - R5
      - Restamping from a monotonic V = max(V, F) lost service inside a bucket,
        and rounding each step to a whole virtual byte drifted by about 0.74
@@ -59,7 +69,8 @@ whose test column says "none yet" has no test in the suite.
      - V is the finish time of the packet last removed, a backlogged flow is
        restamped from its own removed finish, and finish times keep the 8
        fraction bits of the exact product.
-     - none yet
+     - Every regression run checks the restamp rule against the model, with
+       weights that have fraction bits. The fairness check is not built.
    * - R6
      - The per-flow previous finish was dropped. A flow that emptied in a busy
        class and moved to another class was stamped far from the formula.
@@ -67,7 +78,7 @@ whose test column says "none yet" has no test in the suite.
      - The previous finish is kept per flow and used only while it lies less
        than one bucket width ahead of V. A class change or an enable clears
        it.
-     - none yet
+     - ``class_move``.
    * - R7
      - A restamp and an admission into two non-empty buckets needed more than
        two writes per slot on one table.
@@ -75,14 +86,16 @@ whose test column says "none yet" has no test in the suite.
      - Links and bucket pointers are tables of their own, and every table
        serves at most two reads and two writes per slot (see the
        microarchitecture notes).
-     - none yet
+     - Port-use assertions on the tables in ``sqm_departure``, and the
+       ``all_classes`` runs at 400 % load of 64-byte packets.
    * - R8
      - EDD compared due times pairwise modulo 2^32. Three heads spread around
        the circle beat each other in a cycle and no class won.
      - high
      - The key is (due - now) as a signed number clamped to -2^30 .. 2^30 - 1,
        delay bounds stay below 2^30, and ties go to the lowest class.
-     - none yet
+     - ``due_wrap`` (CYCLE written near 2^32 between arrivals, bounds near
+       2^30) and the EDD clamp cover points in ``make coverage``.
    * - R9
      - "A full discard stays due" and "a full discard is due while occupancy
        is above the mark" gave different traces, and the slot that chose the
@@ -91,7 +104,7 @@ whose test column says "none yet" has no test in the suite.
      - The full-discard check is made afresh in every slot, nothing is
        latched, and priority, class and victim are chosen in the slot that
        runs the discard.
-     - none yet
+     - ``mark_recovers``.
    * - R10
      - At two-to-one overload the loss-rate ratio cannot exceed 2 / (1 - m)
        for a low-to-high mix m below 1, so targets 8, 32 and 128 are out of
@@ -99,14 +112,14 @@ whose test column says "none yet" has no test in the suite.
      - high (requirement)
      - No design change. The full grid is run and the unreachable points are
        reported against the requirement with the bound.
-     - none yet
+     - Not run. The loss-ratio grid is not built.
    * - R11
      - A delay bound change could be applied to stored arrival times by the
        RTL and to due times by the model.
      - low
      - The due time is computed at admission and stored with the descriptor,
        so a bound change applies to later packets only.
-     - none yet
+     - ``bound_change``.
    * - R12
      - A previous finish from before a class restart was used as current. A
        flow that emptied the class 4,095 times carried a finish near one
@@ -115,7 +128,7 @@ whose test column says "none yet" has no test in the suite.
      - high
      - Each class counts its restarts in a 16-bit epoch, stored with the
        flow's previous finish, which is used only while the epochs match.
-     - none yet
+     - ``restart_prev_finish`` and ``epoch_wrap``.
    * - R13
      - Insertion order within a bucket allows nearly two bucket widths of
        unfairness where the requirement allows one (509,400 against 363,520
@@ -124,7 +137,7 @@ whose test column says "none yet" has no test in the suite.
      - Not fixed. The suggested fix (two lists per bucket chosen by the finish
        time bit below the bucket index) changes the calendar order and is
        listed as a known issue.
-     - none yet
+     - None, the fix is not built.
    * - R14
      - An invalid descriptor was discarded without a discard credit, so the
        discard queue could overflow and leak a handle.
@@ -132,7 +145,8 @@ whose test column says "none yet" has no test in the suite.
      - Step 2 needs a free discard credit for an invalid descriptor, which
        otherwise waits at the head of the input queue. Step 3 uses the credits
        left after step 2.
-     - none yet
+     - ``invalid_last_credit`` and the ``invalid`` runs with the discard stream
+       stalled.
    * - R15
      - With one next packet held, a lone backlogged flow cannot be removed in
        every slot, because the link read, descriptor read and multiply of the
@@ -140,11 +154,13 @@ whose test column says "none yet" has no test in the suite.
      - medium
      - A window entry holds the head packet and the next packet with its
        product, and the next one is prefetched as soon as the record is used.
-     - none yet
+     - ``lone_flow_rate`` (one removal per slot measured) and the assertion
+       that a restamp product is ready.
    * - R16
      - The timing queue link needed three writes in a slot when a removal had
        to clear the removed flow's link.
      - high
      - Links are never cleared. The walker finds the end of a bucket by
        comparing with its own copy of bucket last, written like the original.
-     - none yet
+     - ``many_flows_bucket`` and every regression run, whose model keeps real
+       bucket lists.
