@@ -183,6 +183,7 @@ module sqm_admission
   // Multiply length by weight while the checks are made
   sqm_multiplier u_multiplier (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid  (lookup_valid_r),
       .i_length (lookup_r.length),
       .i_weight (i_lookup_cfg.weight),

@@ -4,6 +4,7 @@ module sqm_multiplier
   import sqm_pkg::*;
 (
     input  logic     i_clk,
+    input  logic     i_rst_n,
     input  logic     i_valid,
     input  length_t  i_length,
     input  weight_t  i_weight,
@@ -20,11 +21,19 @@ module sqm_multiplier
   logic [ PART_LOW_W-1:0] part_low_r;
   logic [PART_HIGH_W-1:0] part_high_r;
 
-  // Multiply by each weight half
-  // The valid pipe has no reset. It clears two cycles after i_valid falls, so
-  // a reset that holds i_valid low for two cycles leaves it known.
+  // Track the valid pipe
   always_ff @(posedge i_clk) begin
-    stage1_valid_r <= i_valid;
+    if (!i_rst_n) begin
+      stage1_valid_r <= 1'b0;
+      o_valid        <= 1'b0;
+    end else begin
+      stage1_valid_r <= i_valid;
+      o_valid        <= stage1_valid_r;
+    end
+  end
+
+  // Multiply by each weight half
+  always_ff @(posedge i_clk) begin
     if (i_valid) begin
       part_low_r  <= PART_LOW_W'(i_length) * PART_LOW_W'(i_weight[LOW_W-1:0]);
       part_high_r <= PART_HIGH_W'(i_length) * PART_HIGH_W'(i_weight[WEIGHT_W-1:LOW_W]);
@@ -33,7 +42,6 @@ module sqm_multiplier
 
   // Sum the partial products
   always_ff @(posedge i_clk) begin
-    o_valid <= stage1_valid_r;
     if (stage1_valid_r) begin
       o_product <= PRODUCT_W'(part_low_r) + (PRODUCT_W'(part_high_r) << LOW_W);
     end

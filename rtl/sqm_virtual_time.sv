@@ -193,6 +193,7 @@ module sqm_virtual_time
 
   sqm_multiplier u_walker_multiplier (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid  (i_walker_mul_valid),
       .i_length (i_walker_mul_length),
       .i_weight (i_walker_mul_weight),
@@ -202,6 +203,7 @@ module sqm_virtual_time
 
   sqm_multiplier u_prefetch_multiplier (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid  (i_prefetch_mul_valid),
       .i_length (i_prefetch_mul_length),
       .i_weight (i_prefetch_mul_weight),
