@@ -12,6 +12,8 @@ from pathlib import Path
 
 from mutants import ROOT, apply_row, build_check, make_tree, read_table, write_table
 
+KNOWN_SURVIVORS = ROOT / "dv/mutants/known_survivors.txt"
+
 # Each test prints one of these once its build is done and its first case starts
 RUN_STARTED = re.compile(r"^(loss_calib: \d+ delay classes, seed|run: |== run )", re.M)
 
@@ -105,9 +107,19 @@ def main():
             row["status"] = results.get(row["id"], row["status"])
         write_table(args.table, table)
 
+    # Survivors listed as known issues are reported but do not fail the run
+    known = {}
+    if KNOWN_SURVIVORS.exists():
+        for line in KNOWN_SURVIVORS.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                known[line.split()[0]] = line.split(None, 1)[1] if " " in line.strip() else ""
+    for row, status in zip(rows, statuses):
+        if status == "survived" and row["id"] in known:
+            print(f"KNOWN-SURVIVED {row['id']}: {known[row['id']]}")
     killed = statuses.count("killed")
-    failed = len(statuses) - killed
-    print(f"{'PASS' if failed == 0 else 'FAIL'}: {killed} passed, {failed} failed")
+    listed = sum(1 for row, status in zip(rows, statuses) if status == "survived" and row["id"] in known)
+    failed = len(statuses) - killed - listed
+    print(f"{'PASS' if failed == 0 else 'FAIL'}: {killed} passed, {failed} failed, {listed} known")
     raise SystemExit(failed != 0)
 
 

@@ -1,0 +1,58 @@
+#!/usr/bin/env python3
+"""Mutant equivalence proof with eqy"""
+
+import argparse
+import subprocess
+from pathlib import Path
+
+from mutants import ROOT, apply_row, make_tree, read_table
+
+EQY = """[gold]
+read_slang -DSYNTHESIS {gold_files} --top {top} {params}
+prep -top {top}
+memory_map
+
+[gate]
+read_slang -DSYNTHESIS {gate_files} --top {top} {params}
+prep -top {top}
+memory_map
+
+[strategy sat]
+use sat
+depth {depth}
+"""
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Prove a mutant equivalent to the unit it changes")
+    parser.add_argument("id")
+    parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the unit")
+    parser.add_argument("--depth", type=int, default=5)
+    parser.add_argument("--build", default=str(ROOT / "build/mutants/equivalence"))
+    args = parser.parse_args()
+
+    row = next(row for row in read_table(ROOT / "dv/mutants/mutants.tsv") if row["id"] == args.id)
+    work = Path(args.build).resolve() / args.id
+    make_tree(work / "gate")
+    error = apply_row(work / "gate", row)
+    if error:
+        raise SystemExit(f"FAIL: {error}")
+
+    # Prove the changed unit alone, with the package it imports
+    unit = Path(row["file"])
+    files = ["rtl/sqm_pkg.sv", str(unit)]
+    params = " ".join(f"-G {param}" for param in args.param)
+    (work / "proof.eqy").write_text(EQY.format(
+        gold_files=" ".join(str(ROOT / file) for file in files),
+        gate_files=" ".join(str(work / "gate" / file) for file in files),
+        top=unit.stem, params=params, depth=args.depth))
+    result = subprocess.run(["eqy", "-f", "-d", str(work / "eqy"), str(work / "proof.eqy")],
+                            capture_output=True, text=True)
+    (work / "eqy.log").write_text(result.stdout + result.stderr)
+    verdict = "PASS" if result.returncode == 0 and "DONE (PASS" in result.stdout else "FAIL"
+    print(f"{verdict}: {args.id} {row['file']}:{row['line']} equivalence, see {work}/eqy.log")
+    raise SystemExit(verdict != "PASS")
+
+
+if __name__ == "__main__":
+    main()
