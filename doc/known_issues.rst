@@ -37,9 +37,33 @@ Design
 Verification
 ------------
 
-* The acceptance runs of the requirements (20 seeds of 200,000 packets with
-  MAC stalls and reset under traffic) are not run. A list of longer runs is in
-  ``dv/tests/cases/long.txt`` but has no make target yet.
 * The fairness check on every departure, the loss-accuracy grid and the rate
-  measurements of the requirements are not built.
+  measurement with pushout active over 100,000 cycles are not built.
 * ``sqm_departure`` has no unit testbench.
+* ``make coverage`` misses 90 % line coverage in ``sqm_head_window.sv``
+  (88.9 %) and two cover points of the test plan, a missed insert behind the
+  window and a calendar search racing a clear. They are listed in
+  ``dv/coverage/known_shortfalls.txt``, which the target reports but does not
+  fail on.
+* Eight of the 30 mutants survive their tests and have neither a killing
+  test nor an equivalence proof yet. They are listed with their reasons in
+  ``dv/mutants/known_survivors.txt``, which ``make mutants`` reports but does
+  not fail on.
+* The conservation proof is bounded at 34 cycles, which reaches only the
+  first packets that leave the block. k-induction does not converge. Full
+  discards are not reached at that size, because the full mark lies below
+  zero cells.
+* The ``make long`` figure was measured before the last RTL change (the reset
+  of the multiplier's valid pipe).
+
+Sign-off
+--------
+
+* ``make synth`` of the full-size build did not finish: ABC mapping of about
+  1.65 million generic gates ran for more than an hour and was stopped. No
+  cell count or slack of the full-size build exists yet.
+* ``make pnr`` does not exist. The block, with its bitmaps in flip-flops, is
+  far above the 40,000 cells that one layout takes, so layout must go unit by
+  unit or at reduced sizes.
+* ``sqm_departure.sv`` holds about 680 lines of logic, above the 600-line
+  guide for one file.

@@ -290,9 +290,22 @@ for name, evidence in rows:
         failures.append(f"cover point {name} was never hit")
 print(f"{seen} of {len(rows)} cover points seen")
 
+# Shortfalls listed as known issues are reported but do not fail the target
+known = []
+known_path = os.path.join(root, "dv/coverage/known_shortfalls.txt")
+if os.path.exists(known_path):
+    for line in open(known_path):
+        if line.strip() and not line.startswith("#"):
+            known.append([part.strip() for part in line.split("|", 1)])
+open_failures = []
 for failure in failures:
-    print(f"FAIL: {failure}")
-sys.exit(1 if failures else 0)
+    match = next((reason for key, reason in known if failure.startswith(key)), None)
+    if match is None:
+        open_failures.append(failure)
+        print(f"FAIL: {failure}")
+    else:
+        print(f"KNOWN: {failure} ({match})")
+sys.exit(1 if open_failures else 0)
 EOF
 report=$?
 

@@ -38,9 +38,9 @@ def main():
     if error:
         raise SystemExit(f"FAIL: {error}")
 
-    # Prove the changed unit alone, with the package it imports
+    # Prove the changed unit alone, reading every RTL file for its submodules
     unit = Path(row["file"])
-    files = ["rtl/sqm_pkg.sv", str(unit)]
+    files = [f"rtl/{name}" for name in (ROOT / "rtl/sqm.f").read_text().split()]
     params = " ".join(f"-G {param}" for param in args.param)
     (work / "proof.eqy").write_text(EQY.format(
         gold_files=" ".join(str(ROOT / file) for file in files),
