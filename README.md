@@ -57,9 +57,15 @@ The ports, the slot order and the registers are specified in
 | `make lint` | Verilator `-Wall` and slang on the default and minimum builds, Verible format check |
 | `make elab` | Yosys reads the default build and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | unit tests and the top-level regression against the reference model |
+| `make formal` | SymbiYosys proofs of the calendar search and of conservation |
+| `make coverage` | line and branch coverage of the regression and the test plan's cover points |
+| `make mutants` | runs each deliberate one-line fault of `dv/mutants/mutants.tsv` on a copy against its test |
+| `make long` | the 20-seed acceptance runs of the exact schedule (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of the default build with the OpenROAD flow (outside CI) |
 
-CI runs `.ci/run`, which checks for the tools and calls `make lint elab test`.
+CI runs `.ci/run`, which checks for the tools and calls `make lint elab test
+formal coverage mutants`, about 50 minutes on 8 cores. The test summary is
+its last line.
 Verilator 5.052, slang, Yosys with `read_slang`, Verible, SymbiYosys and the
 OpenROAD flow must be on `PATH`. They are not Debian packages here, so
 `.ci/run` stops with a message when one is missing.
