@@ -98,6 +98,9 @@ module sqm_virtual_time
   endfunction
 
   // Apply step 1, then step 3
+  // Step 1 and step 3 never remove in one slot, but they stay in two blocks:
+  // the pushout of step 3 depends on the stamp of step 2, which reads the
+  // state after step 1, and one block would form a combinational loop.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       virtual_mid[c] = virtual_r[c];
