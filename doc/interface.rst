@@ -83,6 +83,10 @@ The constants below are fixed for every build.
    * - ``LW_LOAD_DELAY``
      - 32
      - slots from an interval end to the loss-weight load
+   * - ``VISIBLE_LATENCY``
+     - 2
+     - slots from the admission that makes a flow backlogged to the first
+       slot in which the flow can be a class head
 
 Ports
 -----
@@ -281,7 +285,7 @@ In every slot the core performs three steps in this order, as if each were
 atomic. Each step sees the full effect of every earlier step, in this slot and
 in earlier ones.
 
-1. **Departure.** If a transmit credit is free and some class holds a packet,
+1. **Departure.** If a transmit credit is free and some class has a head,
    the class with the smallest EDD key is chosen (ties to the lowest class
    number), and the head packet of that class is removed and sent to the
    transmit queue. One credit is used.
@@ -302,8 +306,9 @@ in earlier ones.
 3. **Discard.** If step 1 removed nothing and a discard credit is left after
    step 2, a full or threshold discard may be due (see Discards). If one is,
    the head packet of the victim class is removed and sent to the discard
-   queue with reason ``PUSHOUT_FULL`` or ``PUSHOUT_THRESHOLD``. It can be the
-   packet admitted in step 2.
+   queue with reason ``PUSHOUT_FULL`` or ``PUSHOUT_THRESHOLD``. It is never
+   the packet admitted in step 2, because a flow is not a head in the slot
+   that makes it backlogged (see Visible flows).
 
 One slot therefore has at most one removal, a departure or a pushout, and at
 most one admission or invalid discard.
@@ -382,6 +387,18 @@ the cycle of the packet's enqueue transfer when the flow's weight has not
 been written since (see Requests that meet for a weight written while packets
 wait).
 
+Visible flows
+~~~~~~~~~~~~~
+
+A flow that becomes backlogged in slot k is visible from slot
+``k + VISIBLE_LATENCY`` on, and stays visible until it holds no packet. A flow
+that stays backlogged after a removal stays visible, so its restamped head
+takes part in the next slot. Only visible flows can be class heads. A class
+has a head when it has a visible flow. A flow that is not yet visible still
+counts as packets of its class, so the class does not restart under it
+(step 5 of a removal), and its stamp is the one computed in the slot that made
+it backlogged.
+
 Calendar order
 ~~~~~~~~~~~~~~
 
@@ -392,7 +409,7 @@ lies in::
    zone(F)   = (F >> (K[c] + b)) mod 2
 
 A stamped flow is appended at the tail of the first-in, first-out list of its
-bucket. The head of a class is the first flow in this order: buckets of zone
+bucket. The head of a class is the first visible flow in this order: buckets of zone
 ``Z[c]`` by rising bucket number, then buckets of the other zone by rising
 bucket number, and within a bucket the order of insertion. The head packet of
 a class is the head packet of that flow.
@@ -429,7 +446,7 @@ Both checks of step 3 use occupancy and H as left by steps 1 and 2.
   latched. The check is made afresh in every slot.
 * Otherwise, a threshold discard is due when step 2 admitted a descriptor, H
   is above the threshold TH, ``CNT + 1.0 <= LW``, and some low-loss-priority
-  class holds a packet.
+  class has a head.
 
 Step 3 runs a due discard only when step 1 removed nothing and a discard
 credit is left after step 2.
@@ -437,7 +454,9 @@ credit is left after step 2.
 Priority choice
 ~~~~~~~~~~~~~~~
 
-A class is eligible when it holds a packet after step 2. A threshold discard
+A class is eligible when it has a head after step 2. Because step 3 runs
+only in a slot in which step 1 removed nothing, and step 2 never makes a
+head, these are the classes that have a head at the start of the slot. A threshold discard
 is low priority. For a full discard, the wanted priority is low when
 ``CNT + 1.0 <= LW`` and high otherwise. If no class of the wanted priority is
 eligible, the other priority is used and the discard is a fallback discard.
@@ -651,13 +670,20 @@ Requests that meet
    * - Departure and admission on one flow in one slot
      - The departure comes first. If it removed the flow's last packet, the
        admitted packet makes the flow newly backlogged and is stamped from
-       ``max`` as in Finish times, which takes ``Fp`` because ``d = 0``.
+       ``max`` as in Finish times, which takes ``Fp`` because ``d = 0``. The
+       flow is visible again from slot ``k + VISIBLE_LATENCY``.
    * - Departure empties a class and admission into it in one slot
      - The class restarts first (V, Z and E), then the admitted flow is
        stamped from V = 0.
-   * - Admission and pushout of the same packet in one slot
-     - Allowed. The packet is admitted, counted in ``ADMITTED`` and the meter,
-       and pushed out as the head of the victim class.
+   * - Admission into an empty class and a due discard in one slot
+     - The admitted flow is not a head yet, so the class is not eligible. A
+       full discard takes the other priority's victim (a fallback discard) or,
+       when no class has a head, none runs.
+   * - Pushout of a class head while a flow that is not yet visible is the
+       only other flow of the class
+     - The class holds a packet after the removal, so it does not restart.
+       V takes the pushed-out finish time, and the waiting flow keeps the
+       stamp it was given.
    * - Pushout in slot k and departure in slot k + 1 on one class
      - Two removals in order. The second takes the next head.
    * - Invalid descriptor and pushout competing for the last discard credit
