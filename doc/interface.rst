@@ -251,10 +251,12 @@ previous cycle, so at most one descriptor is taken every two cycles.
 ``o_enq_ready`` can depend on nothing else, and it does not depend on
 ``i_enq_valid``.
 
-APB follows APB4. ``o_pready`` may be low for any number of cycles in the
-access phase. Register accesses complete in their first access-phase cycle.
-Flow-table accesses can wait for a free table port, and during initialization
-they wait until it ends.
+APB follows APB4. Register accesses complete in their first access-phase
+cycle. A flow-table access (``FLOW[f]``, read or write, accepted or refused)
+whose access phase begins in cycle a completes in cycle a + 3 or a + 4,
+whatever the traffic on the streams, so ``o_pready`` is low for at most four
+cycles. An access phase that begins during the initialization sweep completes
+in cycle ``INIT_CYCLES + 3``.
 
 Cycles and slots
 ----------------

@@ -24,10 +24,12 @@ Design
   below 1.0 it can reach below -LW (down to -1.0), so the requirement's
   invariant (within one loss weight of zero) holds only for LW of 1.0 or more.
   The testbench checks the wider range.
-* A flow-table access over APB waits for a cycle in which neither the
-  admission lookup nor the walker uses the table's read port. Under one
-  enqueue per slot it can wait until the traffic stops (seen in the ``min``
-  build with 64-byte packets at 400 % load).
+* The refusal of a class change or disable tests the flow state read in
+  phase B of the slot before the one in which the write completes. That read
+  misses a removal that empties the flow in either slot and an admission in
+  the second, so the answer can differ from the reference model. Descriptors
+  that wait in the input queue do not count as packets of the flow yet. The
+  tests change the class of a flow only after it has drained.
 * The walker's ability to keep every class head in its window at one removal
   per slot is shown by tests and an assertion, not proved.
 * The calendar bitmaps are flip-flops (about 70,000 bits at full size), which

@@ -123,6 +123,47 @@ pushout) in phase B, and ``sqm_admission`` updates occupancy and H at the end
 of phase B. ``slot_events_t`` carries the slot's events to the counters in
 ``sqm_regs``.
 
+Flow-table access
+~~~~~~~~~~~~~~~~~
+
+``sqm_regs`` registers a flow-table access in its first access-phase cycle,
+together with nine times the written weight, and checks a write against the
+bucket shift of its class in the next cycle. ``sqm_queue_mem`` takes the
+request in the next phase B and reads the APB copy of the flow configuration
+and the flow state there. The core reads the flow state in phase A only, and
+the APB copy has no other reader, so the request is never held. The following
+phase A decides the refusal, writes both configuration copies and sends the
+new weight to ``sqm_departure``, and ``o_pready`` follows one cycle later. A
+write that fails the static checks is sent to the table as a read, so it
+changes nothing and completes after the same wait.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``sqm_regs``
+     - ``sqm_queue_mem``
+   * - a
+     - access phase begins, request registered
+     -
+   * - a + 1 (or a + 2)
+     - static checks, request valid
+     - request taken in phase B, APB copy and flow state read
+   * - next cycle (phase A)
+     - response registered
+     - refusal, configuration write, weight broadcast, clear bit set
+   * - next cycle
+     - ``o_pready``
+     -
+
+A write that enables a flow or changes its class clears the flow's previous
+finish. The flow state table has no write port to spare for it under full
+load, so the write sets the flow's bit in the previous-finish clear table
+instead. The admission's phase-A read of the flow state also reads this bit
+and masks the previous finish while it is set, and the admission's phase-B
+write of the flow state clears it. A busy flow gets no bit, because the
+removal of its last packet sets its previous finish again.
+
 Calendar
 ~~~~~~~~
 
@@ -166,6 +207,14 @@ build.
      - flow
      - enable, class, inverse weight
      - 29
+   * - flow configuration (APB copy)
+     - flow
+     - the same, written identically, for APB
+     - 29
+   * - previous-finish clear
+     - flow
+     - previous finish cleared by APB since the flow's last admission
+     - 1
    * - flow state
      - flow
      - busy, tail descriptor, previous finish, its epoch, valid bit
@@ -216,8 +265,14 @@ removed.
      - Reads
      - Writes
    * - flow configuration
-     - admission lookup, walker fetch (APB in idle cycles)
+     - admission lookup, walker fetch
      - APB, sweep
+   * - flow configuration (APB copy)
+     - APB
+     - APB, sweep
+   * - previous-finish clear
+     - admission append or stamp
+     - APB, admission, sweep
    * - flow state
      - admission append or stamp, APB check
      - admission, removal

@@ -144,15 +144,14 @@ module sqm_queue_mem
   logic                      phase_b;
 
   access_e                   access_r;
+  logic                      access_check;
   logic                      access_write_r;
   flow_addr_t                access_flow_r;
   flow_cfg_t                 access_cfg_r;
-  logic                      clear_pending_r;
-  flow_addr_t                clear_flow_r;
-  logic                      clear_mask_r;
+  flow_cfg_t                 access_old_cfg;
+  logic                      access_busy;
   logic                      refused;
   logic                      clear_needed;
-  logic                      clear_write;
 
   logic                      cfg_rd_en;
   flow_addr_t                cfg_rd_addr;
@@ -160,6 +159,11 @@ module sqm_queue_mem
   logic                      cfg_wr_en;
   flow_addr_t                cfg_wr_addr;
   flow_cfg_t                 cfg_wr_data;
+
+  logic                      clear_wr_en;
+  flow_addr_t                clear_wr_addr;
+  logic                      clear_wr_data;
+  logic                      clear_rd_data;
 
   logic                      state_rd_en;
   flow_addr_t                state_rd_addr;
@@ -212,9 +216,12 @@ module sqm_queue_mem
   assign phase_a = init_done_r && !phase_r;
   assign phase_b = init_done_r && phase_r;
 
-  // Serve a flow-table access in a phase B without a lookup
-  assign o_flow_req_ready = phase_b && i_flow_req_valid && (access_r == ACCESS_IDLE) &&
-      !i_lookup_valid && !clear_pending_r;
+  // Take a flow-table access in every phase B
+  // The flow state port is free of core reads in phase B, and the
+  // configuration has a copy of its own for APB, so an access never waits for
+  // a lookup or a walker fetch.
+  assign o_flow_req_ready = phase_b && i_flow_req_valid && (access_r == ACCESS_IDLE);
+  assign access_check = (access_r == ACCESS_CHECK);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,57 +242,34 @@ module sqm_queue_mem
   end
 
   // Refuse a disable or class change of a busy flow
-  assign refused = access_write_r && cfg_rd_data.enable && state_rd_data.busy &&
-      (!access_cfg_r.enable || (access_cfg_r.class_id != cfg_rd_data.class_id));
-  assign clear_needed = access_write_r && !refused && access_cfg_r.enable &&
-      (!cfg_rd_data.enable || (access_cfg_r.class_id != cfg_rd_data.class_id));
+  assign access_busy = state_rd_data.busy;
+  assign refused = access_write_r && access_busy &&
+      (!access_cfg_r.enable || (access_cfg_r.class_id != access_old_cfg.class_id));
+
+  // Drop the previous finish of an idle flow that is enabled or changes class
+  // A busy flow needs no clear, because its last removal sets it again.
+  assign clear_needed = access_write_r && !access_busy &&
+      ((access_cfg_r.enable && !access_old_cfg.enable) ||
+       (access_cfg_r.class_id != access_old_cfg.class_id));
+
   // Broadcast an accepted weight to the entries that hold the flow
-  assign o_weight_valid = (access_r == ACCESS_CHECK) && access_write_r && !refused;
+  assign o_weight_valid = access_check && access_write_r && !refused;
   assign o_weight_flow = flow_id_t'(access_flow_r);
   assign o_weight = access_cfg_r.weight;
 
+  assign o_flow_rsp_valid = access_check;
+  assign o_flow_rsp_refused = access_check && refused;
+  assign o_flow_rsp_cfg = access_old_cfg;
 
-  assign o_flow_rsp_valid = (access_r == ACCESS_CHECK);
-  assign o_flow_rsp_refused = (access_r == ACCESS_CHECK) && refused;
-  assign o_flow_rsp_cfg = cfg_rd_data;
-
-  // Hold a previous-finish clear until the flow state port is free
-  assign clear_write = clear_pending_r && !i_state_wr_en && !sweeping;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      clear_pending_r <= 1'b0;
-    end else if ((access_r == ACCESS_CHECK) && clear_needed) begin
-      clear_pending_r <= 1'b1;
-    end else if (clear_write ||
-                 (i_state_wr_en && (FLOW_IDX_W'(i_state_wr_flow) == clear_flow_r))) begin
-      clear_pending_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if ((access_r == ACCESS_CHECK) && clear_needed) begin
-      clear_flow_r <= access_flow_r;
-    end
-  end
-
-  // Flow configuration table
+  // Flow configuration tables
+  // Both copies take the same writes. The second is read by APB alone.
   always_comb begin
-    cfg_rd_en   = 1'b0;
-    cfg_rd_addr = FLOW_IDX_W'(i_cfg_rd_flow);
-    if (i_lookup_valid) begin
-      cfg_rd_en   = 1'b1;
-      cfg_rd_addr = i_lookup_flow;
-    end else if (o_flow_req_ready) begin
-      cfg_rd_en   = 1'b1;
-      cfg_rd_addr = i_flow_req_flow;
-    end else if (i_cfg_rd_en) begin
-      cfg_rd_en = 1'b1;
-    end
+    cfg_rd_en   = i_lookup_valid || i_cfg_rd_en;
+    cfg_rd_addr = i_lookup_valid ? i_lookup_flow : FLOW_IDX_W'(i_cfg_rd_flow);
     cfg_wr_en   = sweeping && (32'(sweep_r) < NUM_FLOWS);
     cfg_wr_addr = FLOW_IDX_W'(sweep_r);
     cfg_wr_data = '0;
-    if ((access_r == ACCESS_CHECK) && access_write_r && !refused) begin
+    if (access_check && access_write_r && !refused) begin
       cfg_wr_en   = 1'b1;
       cfg_wr_addr = access_flow_r;
       cfg_wr_data = access_cfg_r;
@@ -305,6 +289,19 @@ module sqm_queue_mem
       .i_wr_data(cfg_wr_data)
   );
 
+  sqm_queue_mem_table #(
+      .DEPTH(NUM_FLOWS),
+      .WIDTH($bits(flow_cfg_t))
+  ) u_cfg_apb (
+      .i_clk    (i_clk),
+      .i_rd_en  (o_flow_req_ready),
+      .i_rd_addr(i_flow_req_flow),
+      .o_rd_data(access_old_cfg),
+      .i_wr_en  (cfg_wr_en),
+      .i_wr_addr(cfg_wr_addr),
+      .i_wr_data(cfg_wr_data)
+  );
+
   assign o_lookup_cfg  = cfg_rd_data;
   assign o_cfg_rd_data = cfg_rd_data;
 
@@ -312,22 +309,13 @@ module sqm_queue_mem
   always_comb begin
     state_rd_en   = i_state_rd_en || o_flow_req_ready;
     state_rd_addr = o_flow_req_ready ? i_flow_req_flow : FLOW_IDX_W'(i_state_rd_flow);
-    state_wr_en   = i_state_wr_en || clear_write;
+    state_wr_en   = i_state_wr_en;
     state_wr_addr = FLOW_IDX_W'(i_state_wr_flow);
     state_wr_data = i_state_wr_data;
     if (sweeping) begin
       state_wr_en   = (32'(sweep_r) < NUM_FLOWS);
       state_wr_addr = FLOW_IDX_W'(sweep_r);
       state_wr_data = '0;
-    end else if (!i_state_wr_en) begin
-      state_wr_addr = clear_flow_r;
-      state_wr_data = '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_rd_en) begin
-      clear_mask_r <= clear_pending_r && (state_rd_addr == clear_flow_r);
     end
   end
 
@@ -344,9 +332,39 @@ module sqm_queue_mem
       .i_wr_data(state_wr_data)
   );
 
+  // Previous-finish clear table
+  // APB sets a flow's bit in phase A, and the admission that writes the flow
+  // state in phase B takes the masked previous finish and clears the bit.
+  always_comb begin
+    clear_wr_en   = sweeping && (32'(sweep_r) < NUM_FLOWS);
+    clear_wr_addr = FLOW_IDX_W'(sweep_r);
+    clear_wr_data = 1'b0;
+    if (access_check && clear_needed) begin
+      clear_wr_en   = 1'b1;
+      clear_wr_addr = access_flow_r;
+      clear_wr_data = 1'b1;
+    end else if (phase_b && i_state_wr_en) begin
+      clear_wr_en   = 1'b1;
+      clear_wr_addr = FLOW_IDX_W'(i_state_wr_flow);
+    end
+  end
+
+  sqm_queue_mem_table #(
+      .DEPTH(NUM_FLOWS),
+      .WIDTH(1)
+  ) u_clear (
+      .i_clk    (i_clk),
+      .i_rd_en  (i_state_rd_en),
+      .i_rd_addr(FLOW_IDX_W'(i_state_rd_flow)),
+      .o_rd_data(clear_rd_data),
+      .i_wr_en  (clear_wr_en),
+      .i_wr_addr(clear_wr_addr),
+      .i_wr_data(clear_wr_data)
+  );
+
   always_comb begin
     o_state_rd_data = state_rd_data;
-    if (clear_mask_r) begin
+    if (clear_rd_data) begin
       o_state_rd_data.prev_valid = 1'b0;
     end
   end
@@ -521,6 +539,31 @@ module sqm_queue_mem
   endproperty
   a_state_port :
   assert property (p_state_port);
+
+  // Check a flow-table request is taken in the first phase B it is raised in
+  property p_access_taken;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_flow_req_valid && phase_b) |-> o_flow_req_ready;
+  endproperty
+  a_access_taken :
+  assert property (p_access_taken);
+
+  // Check the access check falls in phase A, away from the admission's clear writes
+  property p_access_phase;
+    @(posedge i_clk) disable iff (!i_rst_n) access_check |-> phase_a;
+  endproperty
+  a_access_phase :
+  assert property (p_access_phase);
+
+  // Check a phase B state write is of the flow read in the phase A before
+  property p_state_write_follows_read;
+    @(posedge i_clk) disable iff (!i_rst_n) (phase_b && i_state_wr_en) |-> ($past(
+        i_state_rd_en
+    ) && (i_state_wr_flow == $past(
+        i_state_rd_flow
+    )));
+  endproperty
+  a_state_write_follows_read :
+  assert property (p_state_write_follows_read);
 
 `endif
 

@@ -123,10 +123,10 @@ module sqm_regs
   logic        [       OCC_W:0] threshold_r;
   logic        [   RATIO_W-1:0] ratio_r;
   logic        [     DUE_W-1:0] cycle_r;
-  logic        [   BOUND_W-1:0] bound_r          [NUM_CLASSES];
-  shift_t                       shift_r          [NUM_CLASSES];
-  logic        [ ENABLED_W-1:0] enabled_r        [NUM_CLASSES];
-  logic        [ COUNTER_W-1:0] counter_r        [NUM_CLASSES] [COUNTER_KINDS];
+  logic        [   BOUND_W-1:0] bound_r             [NUM_CLASSES];
+  shift_t                       shift_r             [NUM_CLASSES];
+  logic        [ ENABLED_W-1:0] enabled_r           [NUM_CLASSES];
+  logic        [ COUNTER_W-1:0] counter_r           [NUM_CLASSES] [COUNTER_KINDS];
   logic        [ COUNTER_W-1:0] unknown_r;
 
   flow_cfg_t                    write_cfg;
@@ -134,14 +134,18 @@ module sqm_regs
   logic        [    STEP_W-1:0] largest_step;
   logic        [    STEP_W-1:0] zone_span;
   logic                         flow_static_ok;
-  logic                         flow_refused_now;
+  logic                         flow_static_refused;
 
   flow_state_e                  flow_state_r;
   logic                         flow_write_r;
+  logic                         flow_strobes_r;
   logic        [FLOW_IDX_W-1:0] flow_r;
   flow_cfg_t                    flow_cfg_r;
+  logic        [    STEP_W-1:0] flow_step_r;
+  logic                         flow_static_r;
   logic                         flow_refused_r;
   flow_cfg_t                    flow_rsp_r;
+  logic                         flow_start;
   logic                         flow_complete;
   logic                         flow_update;
 
@@ -217,6 +221,8 @@ module sqm_regs
   end
 
   // Check a flow-table write against the bucket width of its class
+  // The largest step is registered with the access, so that the check is one
+  // compare from registers.
   assign write_cfg.enable   = wdata[31];
   assign write_cfg.class_id = wdata[27:25];
   assign write_cfg.weight   = wdata[WEIGHT_W-1:0];
@@ -224,15 +230,16 @@ module sqm_regs
   always_comb begin
     write_shift = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (write_cfg.class_id == class_id_t'(c)) begin
+      if (flow_cfg_r.class_id == class_id_t'(c)) begin
         write_shift = shift_r[c];
       end
     end
-    largest_step = STEP_W'(JUMBO_FACTOR * write_cfg.weight) << JUMBO_SHIFT;
+    largest_step = flow_step_r << JUMBO_SHIFT;
     zone_span = STEP_W'(1) << (ZONE_BITS + 32'(write_shift));
-    flow_static_ok = !write_cfg.enable ||
-        ((32'(write_cfg.class_id) < NUM_CLASSES) && (write_cfg.weight != '0) &&
+    flow_static_ok = !flow_cfg_r.enable ||
+        ((32'(flow_cfg_r.class_id) < NUM_CLASSES) && (flow_cfg_r.weight != '0) &&
          (largest_step <= zone_span));
+    flow_static_refused = flow_write_r && (!flow_strobes_r || !flow_static_ok);
   end
 
   // Serve register accesses in their first access cycle
@@ -318,8 +325,8 @@ module sqm_regs
   end
 
   // Keep the sticky error bit
-  assign error_set = (reg_access && reg_refused) || flow_refused_now ||
-      (flow_complete && flow_write_r && flow_refused_r);
+  assign error_set = (reg_access && reg_refused) ||
+      (flow_complete && flow_write_r && (flow_static_r || flow_refused_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -332,13 +339,12 @@ module sqm_regs
   end
 
   // Run flow-table accesses through the table port
-  // A write that fails the static checks is refused at once and never
-  // reaches the table.
-  assign flow_refused_now = (flow_state_r == FLOW_IDLE) && access && sel_flow && i_pwrite &&
-      (!strobes_full || !flow_static_ok);
+  // A write that fails the static checks goes to the table as a read, so that
+  // it changes nothing there and still completes after the same wait.
+  assign flow_start = (flow_state_r == FLOW_IDLE) && access && sel_flow;
   assign flow_complete = (flow_state_r == FLOW_DONE);
   assign flow_update = (flow_state_r == FLOW_WAIT) && i_flow_rsp_valid && flow_write_r &&
-      !i_flow_rsp_refused;
+      !flow_static_r && !i_flow_rsp_refused;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -346,7 +352,7 @@ module sqm_regs
     end else begin
       case (flow_state_r)
         FLOW_IDLE: begin
-          if (access && sel_flow && !flow_refused_now) begin
+          if (flow_start) begin
             flow_state_r <= FLOW_REQUEST;
           end
         end
@@ -368,9 +374,14 @@ module sqm_regs
 
   always_ff @(posedge i_clk) begin
     if (flow_state_r == FLOW_IDLE) begin
-      flow_write_r <= i_pwrite;
-      flow_r       <= flow_index;
-      flow_cfg_r   <= write_cfg;
+      flow_write_r   <= i_pwrite;
+      flow_strobes_r <= strobes_full;
+      flow_r         <= flow_index;
+      flow_cfg_r     <= write_cfg;
+      flow_step_r    <= STEP_W'(JUMBO_FACTOR * write_cfg.weight);
+    end
+    if (flow_state_r == FLOW_REQUEST) begin
+      flow_static_r <= flow_static_refused;
     end
     if ((flow_state_r == FLOW_WAIT) && i_flow_rsp_valid) begin
       flow_refused_r <= i_flow_rsp_refused;
@@ -379,7 +390,7 @@ module sqm_regs
   end
 
   assign o_flow_req_valid = (flow_state_r == FLOW_REQUEST) && i_init_done;
-  assign o_flow_req_write = flow_write_r;
+  assign o_flow_req_write = flow_write_r && !flow_static_refused;
   assign o_flow_req_flow  = flow_r;
   assign o_flow_req_cfg   = flow_cfg_r;
 
@@ -443,12 +454,9 @@ module sqm_regs
         o_pready  = 1'b1;
         o_pslverr = reg_refused;
         o_prdata  = i_pwrite ? '0 : read_data;
-      end else if (flow_refused_now) begin
-        o_pready  = 1'b1;
-        o_pslverr = 1'b1;
       end else if (flow_complete) begin
         o_pready = 1'b1;
-        o_pslverr = flow_write_r && flow_refused_r;
+        o_pslverr = flow_write_r && (flow_static_r || flow_refused_r);
         o_prdata  = flow_write_r ? '0 :
             {flow_rsp_r.enable, 3'b0, flow_rsp_r.class_id, flow_rsp_r.weight};
       end
@@ -486,6 +494,28 @@ module sqm_regs
   endproperty
   a_access_held :
   assert property (p_access_held);
+
+  // Count the access cycles of a flow-table access, from the sweep end at the earliest
+  localparam int unsigned FLOW_WAIT_MAX = 4;
+  localparam int unsigned FLOW_AGE_W = 3;
+
+  logic [FLOW_AGE_W-1:0] flow_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (flow_state_r == FLOW_IDLE) || !i_init_done) begin
+      flow_age_r <= FLOW_AGE_W'(1);
+    end else if (flow_age_r != '1) begin
+      flow_age_r <= flow_age_r + 1'b1;
+    end
+  end
+
+  // Check a flow-table access completes within its bound
+  property p_flow_access_bound;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (flow_state_r != FLOW_IDLE) |-> (flow_age_r <= FLOW_AGE_W'(FLOW_WAIT_MAX));
+  endproperty
+  a_flow_access_bound :
+  assert property (p_flow_access_bound);
 
   // Check the error response comes only with ready
   property p_error_with_ready;
