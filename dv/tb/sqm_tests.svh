@@ -920,6 +920,8 @@ initial begin
     "lone_flow_rate": test_lone_flow_rate();
     "one_flow_per_bucket": test_one_flow_per_bucket();
     "many_flows_bucket": test_many_flows_bucket();
+    "flow_table_load": test_flow_table_load();
+    "flow_table_first_cycle": test_flow_table_first_cycle();
     default: tb_fail("unknown test");
   endcase
 end
