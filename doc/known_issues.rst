@@ -47,7 +47,9 @@ Verification
   window and a calendar search racing a clear. They are listed in
   ``dv/coverage/known_shortfalls.txt``, which the target reports but does not
   fail on.
-* Eight of the 30 mutants survive their tests and have neither a killing
+* The mutant table holds 27 rows, three below the 30 that ``make mutants``
+  must run, until ``scripts/mutants/draw.py --count 3`` adds rows.
+* Seven of the 27 mutants survive their tests and have neither a killing
   test nor an equivalence proof yet. They are listed with their reasons in
   ``dv/mutants/known_survivors.txt``, which ``make mutants`` reports but does
   not fail on.

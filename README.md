@@ -82,10 +82,21 @@ machine, on the RTL of this repository.
 | Exact schedule at the default build: 20 seeds of 150,000 to 200,000 packets, inverse weights from 1/256 to above 100,000, random MAC stalls, 10 seeds with three resets under traffic | 20 of 20 pass, 0 mismatches | `make long` |
 | Removals per slot, one backlogged flow of 64-byte packets, MAC always ready | 1.0000 (10,000 in 20,000 cycles) | `make test` (`lone_flow_rate`) |
 | Removals per slot, one flow per bucket in every class | 1.0000 | `make test` (`one_flow_per_bucket`) |
+| Flow-table reads and rewrites every 1,000 cycles, 64-byte packets at 400 % load, default and minimum builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles, 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
 | Calendar search returns the earliest set bucket in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 cycles | `make formal` |
 | Line and branch coverage of the RTL | 99.1 % of lines, 98.2 % of branches, 36 of 38 cover points | `make coverage` |
-| Mutants (deliberate one-line faults on copies) | 21 of 30 killed, 1 proved equivalent, 8 open | `make mutants` |
+| Mutants (deliberate one-line faults on copies) | 19 of 27 killed, 1 proved equivalent, 7 open | `make mutants` |
+
+The regression and coverage figures were taken before the flow configuration
+got its APB copy. After that change, 26 runs of the regression were repeated
+on both builds (the flow-table, register, reset, configuration-change and
+previous-finish tests among them) and pass. The full list of 82 runs has not
+been run again.
+
+The mutant figures are the last run of each row. Three rows left the table
+when their lines were removed from `sqm_queue_mem.sv` and `sqm_regs.sv`, and
+the rows of those two files have not been run again since.
 
 The `make long` figure was taken before the reset of the multiplier's valid
 pipe was added. That change only affects the cycles after a reset of one or
