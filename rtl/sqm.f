@@ -4,6 +4,8 @@ sqm_ram_1r1w.sv
 sqm_ram_1rw.sv
 sqm_fifo.sv
 sqm_multiplier.sv
+sqm_calendar_mux.sv
+sqm_calendar_plane.sv
 sqm_calendar.sv
 sqm_admission.sv
 sqm_loss_calib_divider.sv

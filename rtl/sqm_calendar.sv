@@ -56,34 +56,37 @@ module sqm_calendar
   localparam int unsigned NUM_BLOCKS = 2 ** BLOCK_BITS;
   localparam int unsigned BLOCK_W = (BLOCK_BITS > 0) ? BLOCK_BITS : 1;
   localparam int unsigned CLASS_IDX_W = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1;
+  localparam int unsigned NUM_PLANES = NUM_CLASSES * NUM_ZONES;
+  localparam int unsigned PLANE_W = CLASS_IDX_W + 1;
   localparam int unsigned POS_W = BUCKET_W + 1;
+  localparam int unsigned GROUP_POS_W = POS_W - WAY_W;
+  localparam int unsigned NUM_CANDIDATES = NUM_SET_PORTS + 1;
 
   typedef logic [WAYS-1:0] way_word_t;
   typedef logic [WAY_W-1:0] way_t;
   typedef logic [GROUP_W-1:0] group_t;
   typedef logic [BLOCK_W-1:0] block_t;
   typedef logic [CLASS_IDX_W-1:0] class_idx_t;
+  typedef logic [PLANE_W-1:0] plane_t;
   typedef logic [POS_W-1:0] pos_t;
+  typedef logic [GROUP_POS_W-1:0] group_pos_t;
+  typedef logic [NUM_GROUPS-1:0][WAYS-1:0] plane_leaf_t;
+  typedef logic [NUM_BLOCKS-1:0][GROUPS_PER_BLOCK-1:0] plane_groups_t;
+  typedef logic [NUM_BLOCKS-1:0] plane_blocks_t;
 
   typedef struct packed {
     logic valid;
     pos_t pos;
   } pick_t;
 
-  // Bitmap and summaries
-  way_word_t                        bucket_bits_r  [NUM_CLASSES][NUM_ZONES] [NUM_GROUPS];
-  way_word_t                        bucket_bits_nxt[NUM_CLASSES][NUM_ZONES] [NUM_GROUPS];
-  logic      [GROUPS_PER_BLOCK-1:0] group_bits_r   [NUM_CLASSES][NUM_ZONES] [NUM_BLOCKS];
-  logic      [GROUPS_PER_BLOCK-1:0] group_bits_nxt [NUM_CLASSES][NUM_ZONES] [NUM_BLOCKS];
-  logic      [      NUM_BLOCKS-1:0] block_bits_r   [NUM_CLASSES][NUM_ZONES];
-  logic      [      NUM_BLOCKS-1:0] block_bits_nxt [NUM_CLASSES][NUM_ZONES];
-
-  // Find the lowest set bit of a summary word
+  // Find the lowest set bit of a word by halving it
   function automatic way_t first_set(input way_word_t word);
-    first_set = '0;
-    for (int i = WAYS - 1; i >= 0; i--) begin
-      if (word[i]) begin
-        first_set = way_t'(i);
+    way_word_t part;
+    part = word;
+    for (int level = WAY_W - 1; level >= 0; level--) begin
+      first_set[level] = (part & way_word_t'((1 << (1 << level)) - 1)) == '0;
+      if (first_set[level]) begin
+        part = part >> (1 << level);
       end
     end
   endfunction
@@ -116,6 +119,14 @@ module sqm_calendar
   function automatic way_t group_in_block(input group_t group);
     return way_t'(group);
   endfunction
+
+  function automatic group_pos_t group_pos_of(input pos_t pos);
+    return pos[POS_W-1:WAY_W];
+  endfunction
+
+  function automatic plane_t plane_of(input class_id_t class_id, input logic zone);
+    return {class_idx_t'(class_id), zone};
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Blocks narrower than 16 groups exist only when there is a single block, so
@@ -130,105 +141,244 @@ module sqm_calendar
     return {zone != cur_zone, bucket};
   endfunction
 
-  // Pick the earlier of two candidates
-  function automatic pick_t earlier(input pick_t first, input pick_t second);
-    if (!first.valid) begin
-      return second;
+  // Decode a class and zone, valid only for a class that exists
+  function automatic logic [NUM_PLANES-1:0] plane_decode(
+      input logic valid, input class_id_t class_id, input logic zone);
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      plane_decode[plane] = valid && (32'(class_id) == plane / NUM_ZONES) &&
+          (zone == 1'(plane % NUM_ZONES));
     end
-    if (!second.valid) begin
-      return first;
-    end
-    return (second.pos < first.pos) ? second : first;
   endfunction
 
-  // Apply the clear, then the sets
-  class_idx_t clear_class;
-  class_idx_t set_class[NUM_SET_PORTS];
-
-  assign clear_class = class_idx_t'(i_clear_class);
-
-  for (genvar i = 0; i < NUM_SET_PORTS; i++) begin : g_set_class
-    assign set_class[i] = class_idx_t'(i_set_class[i]);
-  end
-
-  always_comb begin
-    bucket_bits_nxt = bucket_bits_r;
-    if (i_clear_valid) begin
-      bucket_bits_nxt[clear_class][i_clear_zone][group_of(i_clear_bucket)][
-          offset_of(i_clear_bucket)] = 1'b0;
+  function automatic logic [NUM_GROUPS-1:0] group_decode(input group_t group);
+    for (int index = 0; index < NUM_GROUPS; index++) begin
+      group_decode[index] = (group == group_t'(index));
     end
-    for (int i = 0; i < NUM_SET_PORTS; i++) begin
-      if (i_set_valid[i]) begin
-        bucket_bits_nxt[set_class[i]][i_set_zone[i]][group_of(i_set_bucket[i])][
-            offset_of(i_set_bucket[i])] = 1'b1;
-      end
-    end
-  end
+  endfunction
 
-  // Rebuild the summaries of every block
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
-    for (genvar z = 0; z < NUM_ZONES; z++) begin : g_zone
-      for (genvar b = 0; b < NUM_BLOCKS; b++) begin : g_block
-        logic [GROUPS_PER_BLOCK-1:0] group_word;
-        for (genvar g = 0; g < GROUPS_PER_BLOCK; g++) begin : g_group
-          assign group_word[g] = |bucket_bits_nxt[c][z][b*GROUPS_PER_BLOCK+g];
+  function automatic way_word_t way_decode(input way_t way);
+    for (int index = 0; index < WAYS; index++) begin
+      way_decode[index] = (way == way_t'(index));
+    end
+  endfunction
+
+  // Pick the earliest valid candidate, ties to the lower index. Every pair is
+  // compared in parallel, so the pick costs one compare level.
+  function automatic pick_t earliest(input pick_t candidate[NUM_CANDIDATES]);
+    earliest = '0;
+    for (int i = NUM_CANDIDATES - 1; i >= 0; i--) begin
+      logic wins;
+      wins = candidate[i].valid;
+      for (int j = 0; j < NUM_CANDIDATES; j++) begin
+        if (j < i) begin
+          wins &= !candidate[j].valid || (candidate[i].pos < candidate[j].pos);
+        end else if (j > i) begin
+          wins &= !candidate[j].valid || (candidate[i].pos <= candidate[j].pos);
         end
-        assign group_bits_nxt[c][z][b] = group_word;
-        assign block_bits_nxt[c][z][b] = |group_word;
+      end
+      if (wins) begin
+        earliest = candidate[i];
       end
     end
+  endfunction
+
+  // Decode the write ports
+  logic      [NUM_PLANES-1:0] set_plane   [NUM_SET_PORTS];
+  logic      [NUM_GROUPS-1:0] set_group   [NUM_SET_PORTS];
+  way_word_t                  set_bit     [NUM_SET_PORTS];
+  logic      [NUM_PLANES-1:0] clear_plane;
+  logic      [NUM_GROUPS-1:0] clear_group;
+  way_word_t                  clear_bit;
+
+  for (genvar port = 0; port < NUM_SET_PORTS; port++) begin : g_set_decode
+    assign set_plane[port] = plane_decode(i_set_valid[port], i_set_class[port], i_set_zone[port]);
+    assign set_group[port] = group_decode(group_of(i_set_bucket[port]));
+    assign set_bit[port]   = way_decode(offset_of(i_set_bucket[port]));
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bucket_bits_r <= '{default: '0};
-      group_bits_r  <= '{default: '0};
-      block_bits_r  <= '{default: '0};
-    end else begin
-      bucket_bits_r <= bucket_bits_nxt;
-      group_bits_r  <= group_bits_nxt;
-      block_bits_r  <= block_bits_nxt;
+  assign clear_plane = plane_decode(i_clear_valid, i_clear_class, i_clear_zone);
+  assign clear_group = group_decode(group_of(i_clear_bucket));
+  assign clear_bit   = way_decode(offset_of(i_clear_bucket));
+
+  // Words of every plane
+  plane_leaf_t   [NUM_PLANES-1:0] leaf_words;
+  plane_groups_t [NUM_PLANES-1:0] group_words;
+  plane_blocks_t [NUM_PLANES-1:0] block_words;
+
+  // Read the word under the clear. Its summary bit stays set only when another
+  // bit of the word is left, and the search restores the bit only if it was set.
+  plane_leaf_t                    clear_plane_words;
+  way_word_t                      clear_word;
+  logic                           clear_keeps;
+  logic                           clear_was_set;
+
+  sqm_calendar_mux #(
+      .WIDTH     (NUM_GROUPS * WAYS),
+      .NUM_INPUTS(NUM_PLANES),
+      .SELECT_W  (PLANE_W)
+  ) u_clear_plane_mux (
+      .i_data  (leaf_words),
+      .i_select(plane_of(i_clear_class, i_clear_zone)),
+      .o_data  (clear_plane_words)
+  );
+
+  sqm_calendar_mux #(
+      .WIDTH     (WAYS),
+      .NUM_INPUTS(NUM_GROUPS),
+      .SELECT_W  (GROUP_W)
+  ) u_clear_word_mux (
+      .i_data  (clear_plane_words),
+      .i_select(group_of(i_clear_bucket)),
+      .o_data  (clear_word)
+  );
+
+  assign clear_keeps   = |(clear_word & ~clear_bit);
+  assign clear_was_set = |(clear_word & clear_bit);
+
+  // Bitmap planes, one per class and zone
+  for (genvar plane = 0; plane < NUM_PLANES; plane++) begin : g_plane
+    logic set_hit[NUM_SET_PORTS];
+
+    for (genvar port = 0; port < NUM_SET_PORTS; port++) begin : g_port
+      assign set_hit[port] = set_plane[port][plane];
     end
+
+    sqm_calendar_plane #(
+        .NUM_GROUPS      (NUM_GROUPS),
+        .GROUPS_PER_BLOCK(GROUPS_PER_BLOCK),
+        .NUM_SET_PORTS   (NUM_SET_PORTS)
+    ) u_plane (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_set_hit    (set_hit),
+        .i_set_group  (set_group),
+        .i_set_bit    (set_bit),
+        .i_clear_hit  (clear_plane[plane]),
+        .i_clear_group(clear_group),
+        .i_clear_bit  (clear_bit),
+        .i_clear_keeps(clear_keeps),
+        .o_leaf_words (leaf_words[plane]),
+        .o_group_words(group_words[plane]),
+        .o_block_word (block_words[plane])
+    );
   end
 
   // Probe and class status
-  for (genvar p = 0; p < NUM_PROBE_PORTS; p++) begin : g_probe
-    class_idx_t probe_class;
-    way_word_t  probe_word;
-    assign probe_class = class_idx_t'(i_probe_class[p]);
-    assign probe_word = bucket_bits_r[probe_class][i_probe_zone[p]][group_of(i_probe_bucket[p])];
-    assign o_probe_set[p] = probe_word[offset_of(i_probe_bucket[p])];
+  for (genvar port = 0; port < NUM_PROBE_PORTS; port++) begin : g_probe
+    plane_leaf_t plane_words;
+    way_word_t   probe_word;
+
+    sqm_calendar_mux #(
+        .WIDTH     (NUM_GROUPS * WAYS),
+        .NUM_INPUTS(NUM_PLANES),
+        .SELECT_W  (PLANE_W)
+    ) u_plane_mux (
+        .i_data  (leaf_words),
+        .i_select(plane_of(i_probe_class[port], i_probe_zone[port])),
+        .o_data  (plane_words)
+    );
+
+    sqm_calendar_mux #(
+        .WIDTH     (WAYS),
+        .NUM_INPUTS(NUM_GROUPS),
+        .SELECT_W  (GROUP_W)
+    ) u_word_mux (
+        .i_data  (plane_words),
+        .i_select(group_of(i_probe_bucket[port])),
+        .o_data  (probe_word)
+    );
+
+    assign o_probe_set[port] = probe_word[offset_of(i_probe_bucket[port])];
   end
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_nonempty
-    assign o_nonempty[c] = |{block_bits_r[c][0], block_bits_r[c][1]};
+    assign o_nonempty[c] = |{block_words[c*NUM_ZONES], block_words[c*NUM_ZONES+1]};
   end
 
   // Locate stage
   class_idx_t search_class;
-  logic       other_zone;
+  plane_t     start_plane;
+  plane_t     other_plane;
   group_t     start_group;
   way_t       start_offset;
   block_t     start_block;
   pos_t       start_pos;
 
   assign search_class = class_idx_t'(i_search_class);
-  assign other_zone   = !i_search_start_zone;
+  assign start_plane  = {search_class, i_search_start_zone};
+  assign other_plane  = {search_class, !i_search_start_zone};
   assign start_group  = group_of(i_search_start_bucket);
   assign start_offset = offset_of(i_search_start_bucket);
   assign start_block  = block_of(start_group);
   assign start_pos    = position(i_search_cur_zone, i_search_start_zone, i_search_start_bucket);
 
-  // Select the summaries of the searched class
-  way_word_t start_bits;
-  way_word_t start_groups;
-  way_word_t start_blocks;
-  way_word_t other_blocks;
+  // Select the words of the searched class and zones
+  plane_leaf_t   start_plane_words;
+  way_word_t     start_bits;
+  plane_groups_t start_plane_groups;
+  plane_groups_t other_plane_groups;
+  plane_blocks_t start_plane_blocks;
+  plane_blocks_t other_plane_blocks;
 
-  assign start_bits   = bucket_bits_r[search_class][i_search_start_zone][start_group];
-  assign start_groups = way_word_t'(group_bits_r[search_class][i_search_start_zone][start_block]);
-  assign start_blocks = way_word_t'(block_bits_r[search_class][i_search_start_zone]);
-  assign other_blocks = way_word_t'(block_bits_r[search_class][other_zone]);
+  sqm_calendar_mux #(
+      .WIDTH     (NUM_GROUPS * WAYS),
+      .NUM_INPUTS(NUM_PLANES),
+      .SELECT_W  (PLANE_W)
+  ) u_start_plane_mux (
+      .i_data  (leaf_words),
+      .i_select(start_plane),
+      .o_data  (start_plane_words)
+  );
+
+  sqm_calendar_mux #(
+      .WIDTH     (WAYS),
+      .NUM_INPUTS(NUM_GROUPS),
+      .SELECT_W  (GROUP_W)
+  ) u_start_word_mux (
+      .i_data  (start_plane_words),
+      .i_select(start_group),
+      .o_data  (start_bits)
+  );
+
+  sqm_calendar_mux #(
+      .WIDTH     (NUM_GROUPS),
+      .NUM_INPUTS(NUM_PLANES),
+      .SELECT_W  (PLANE_W)
+  ) u_start_groups_mux (
+      .i_data  (group_words),
+      .i_select(start_plane),
+      .o_data  (start_plane_groups)
+  );
+
+  sqm_calendar_mux #(
+      .WIDTH     (NUM_GROUPS),
+      .NUM_INPUTS(NUM_PLANES),
+      .SELECT_W  (PLANE_W)
+  ) u_other_groups_mux (
+      .i_data  (group_words),
+      .i_select(other_plane),
+      .o_data  (other_plane_groups)
+  );
+
+  sqm_calendar_mux #(
+      .WIDTH     (NUM_BLOCKS),
+      .NUM_INPUTS(NUM_PLANES),
+      .SELECT_W  (PLANE_W)
+  ) u_start_blocks_mux (
+      .i_data  (block_words),
+      .i_select(start_plane),
+      .o_data  (start_plane_blocks)
+  );
+
+  sqm_calendar_mux #(
+      .WIDTH     (NUM_BLOCKS),
+      .NUM_INPUTS(NUM_PLANES),
+      .SELECT_W  (PLANE_W)
+  ) u_other_blocks_mux (
+      .i_data  (block_words),
+      .i_select(other_plane),
+      .o_data  (other_plane_blocks)
+  );
 
   // Mask the start bucket within its group
   way_word_t start_word;
@@ -238,37 +388,68 @@ module sqm_calendar
   assign start_hit  = |start_word;
 
   // Mask the start group within its block
-  way_word_t block_word;
-  logic      block_hit;
-  group_t    block_group;
+  logic      [GROUPS_PER_BLOCK-1:0] start_groups;
+  way_word_t                        block_word;
+  logic                             block_hit;
+  group_t                           block_group;
 
-  assign block_word  = start_groups & mask_after(group_in_block(start_group));
+  sqm_calendar_mux #(
+      .WIDTH     (GROUPS_PER_BLOCK),
+      .NUM_INPUTS(NUM_BLOCKS),
+      .SELECT_W  (BLOCK_W)
+  ) u_start_block_mux (
+      .i_data  (start_plane_groups),
+      .i_select(start_block),
+      .o_data  (start_groups)
+  );
+
+  assign block_word  = way_word_t'(start_groups) & mask_after(group_in_block(start_group));
   assign block_hit   = |block_word;
   assign block_group = group_at(start_block, first_set(block_word));
 
   // Mask the start block within its zone, then descend
-  way_word_t zone_word;
-  logic      zone_hit;
-  block_t    zone_block;
-  way_word_t zone_groups;
-  group_t    zone_group;
+  way_word_t                        zone_word;
+  logic                             zone_hit;
+  block_t                           zone_block;
+  logic      [GROUPS_PER_BLOCK-1:0] zone_groups;
+  group_t                           zone_group;
 
-  assign zone_word   = start_blocks & mask_after(way_t'(start_block));
-  assign zone_hit    = |zone_word;
-  assign zone_block  = block_t'(first_set(zone_word));
-  assign zone_groups = way_word_t'(group_bits_r[search_class][i_search_start_zone][zone_block]);
-  assign zone_group  = group_at(zone_block, first_set(zone_groups));
+  assign zone_word  = way_word_t'(start_plane_blocks) & mask_after(way_t'(start_block));
+  assign zone_hit   = |zone_word;
+  assign zone_block = block_t'(first_set(zone_word));
+
+  sqm_calendar_mux #(
+      .WIDTH     (GROUPS_PER_BLOCK),
+      .NUM_INPUTS(NUM_BLOCKS),
+      .SELECT_W  (BLOCK_W)
+  ) u_zone_block_mux (
+      .i_data  (start_plane_groups),
+      .i_select(zone_block),
+      .o_data  (zone_groups)
+  );
+
+  assign zone_group = group_at(zone_block, first_set(way_word_t'(zone_groups)));
 
   // Search the other zone only from the current one
-  logic      wrap_hit;
-  block_t    wrap_block;
-  way_word_t wrap_groups;
-  group_t    wrap_group;
+  logic                          wrap_hit;
+  block_t                        wrap_block;
+  logic   [GROUPS_PER_BLOCK-1:0] wrap_groups;
+  group_t                        wrap_group;
 
-  assign wrap_hit    = (i_search_start_zone == i_search_cur_zone) && (|other_blocks);
-  assign wrap_block  = block_t'(first_set(other_blocks));
-  assign wrap_groups = way_word_t'(group_bits_r[search_class][other_zone][wrap_block]);
-  assign wrap_group  = group_at(wrap_block, first_set(wrap_groups));
+  assign wrap_hit   = (i_search_start_zone == i_search_cur_zone) && (|other_plane_blocks);
+  assign wrap_block = block_t'(first_set(way_word_t'(other_plane_blocks)));
+
+  sqm_calendar_mux #(
+      .WIDTH     (GROUPS_PER_BLOCK),
+      .NUM_INPUTS(NUM_BLOCKS),
+      .SELECT_W  (BLOCK_W)
+  ) u_wrap_block_mux (
+      .i_data  (other_plane_groups),
+      .i_select(wrap_block),
+      .o_data  (wrap_groups)
+  );
+
+  assign wrap_group = group_at(wrap_block, first_set(way_word_t'(wrap_groups)));
 
   // Take the earliest level that hit
   logic   locate_found;
@@ -286,33 +467,32 @@ module sqm_calendar
     end else if (zone_hit) begin
       locate_group = zone_group;
     end else if (wrap_hit) begin
-      locate_zone  = other_zone;
+      locate_zone  = !i_search_start_zone;
       locate_group = wrap_group;
     end else begin
       locate_found = 1'b0;
     end
   end
 
-  // Read the bit under the clear, so that the resolve stage restores only a bit
-  // that was set
-  way_word_t clear_word;
-  logic      clear_was_set;
+  // Note a clear of a set bit in the searched class
+  logic clear_in_class;
 
-  assign clear_word = bucket_bits_r[clear_class][i_clear_zone][group_of(i_clear_bucket)];
-  assign clear_was_set = clear_word[offset_of(i_clear_bucket)];
+  assign clear_in_class = i_clear_valid && clear_was_set &&
+      (class_idx_t'(i_clear_class) == search_class);
 
-  // Merge the sets issued with the search
+  // Take the earliest set issued with the search
   pick_t issue_set_pick;
 
   always_comb begin
-    issue_set_pick = '0;
-    for (int i = 0; i < NUM_SET_PORTS; i++) begin
-      pick_t port_pick;
-      port_pick.pos = position(i_search_cur_zone, i_set_zone[i], i_set_bucket[i]);
-      port_pick.valid = i_set_valid[i] && (set_class[i] == search_class) &&
-          (port_pick.pos >= start_pos);
-      issue_set_pick = earlier(issue_set_pick, port_pick);
+    pick_t issue_candidate[NUM_CANDIDATES];
+    issue_candidate[NUM_SET_PORTS] = '0;
+    for (int port = 0; port < NUM_SET_PORTS; port++) begin
+      issue_candidate[port].pos = position(i_search_cur_zone, i_set_zone[port], i_set_bucket[port]);
+      issue_candidate[port].valid = i_set_valid[port] &&
+          (class_idx_t'(i_set_class[port]) == search_class) &&
+          (issue_candidate[port].pos >= start_pos);
     end
+    issue_set_pick = earliest(issue_candidate);
   end
 
   logic                          locate_valid_r;
@@ -323,11 +503,9 @@ module sqm_calendar
   logic                          locate_found_r;
   logic                          locate_zone_r;
   group_t                        locate_group_r;
-  logic                          locate_in_start_r;
-  way_word_t                     locate_start_word_r;
+  way_word_t                     locate_mask_r;
   pick_t                         locate_set_pick_r;
   logic                          locate_clear_valid_r;
-  class_idx_t                    locate_clear_class_r;
   logic                          locate_clear_zone_r;
   logic       [    BUCKET_W-1:0] locate_clear_bucket_r;
 
@@ -348,61 +526,101 @@ module sqm_calendar
       locate_found_r        <= locate_found;
       locate_zone_r         <= locate_zone;
       locate_group_r        <= locate_group;
-      locate_in_start_r     <= start_hit;
-      locate_start_word_r   <= start_word;
+      locate_mask_r         <= start_hit ? mask_from(start_offset) : '1;
       locate_set_pick_r     <= issue_set_pick;
-      locate_clear_valid_r  <= i_clear_valid && clear_was_set;
-      locate_clear_class_r  <= clear_class;
+      locate_clear_valid_r  <= clear_in_class;
       locate_clear_zone_r   <= i_clear_zone;
       locate_clear_bucket_r <= i_clear_bucket;
     end
   end
 
   // Resolve stage
+  group_pos_t locate_group_pos;
+
+  assign locate_group_pos = {locate_zone_r != locate_cur_zone_r, locate_group_r};
+
+  // Read the located word from the bitmap, which holds the sets of the locate
+  // cycle already
+  plane_leaf_t locate_plane_words;
+  way_word_t   locate_bits;
+
+  sqm_calendar_mux #(
+      .WIDTH     (NUM_GROUPS * WAYS),
+      .NUM_INPUTS(NUM_PLANES),
+      .SELECT_W  (PLANE_W)
+  ) u_locate_plane_mux (
+      .i_data  (leaf_words),
+      .i_select({locate_class_r, locate_zone_r}),
+      .o_data  (locate_plane_words)
+  );
+
+  sqm_calendar_mux #(
+      .WIDTH     (WAYS),
+      .NUM_INPUTS(NUM_GROUPS),
+      .SELECT_W  (GROUP_W)
+  ) u_locate_word_mux (
+      .i_data  (locate_plane_words),
+      .i_select(locate_group_r),
+      .o_data  (locate_bits)
+  );
+
   // Restore a bit cleared in the locate cycle, because the search must not see
-  // that clear but the bitmap already has.
-  way_word_t resolve_word;
+  // that clear but the bitmap already has
+  group_t    restore_group;
   logic      clear_restore;
+  way_word_t restore_bits;
 
-  group_t    clear_group;
-
-  assign clear_group = group_of(locate_clear_bucket_r);
-  assign clear_restore = locate_clear_valid_r && (locate_clear_class_r == locate_class_r) &&
-      (locate_clear_zone_r == locate_zone_r) && (clear_group == locate_group_r);
+  assign restore_group = group_of(locate_clear_bucket_r);
+  assign clear_restore = locate_clear_valid_r && (locate_clear_zone_r == locate_zone_r) &&
+      (restore_group == locate_group_r);
 
   always_comb begin
-    if (locate_in_start_r) begin
-      resolve_word = locate_start_word_r;
-    end else begin
-      resolve_word = bucket_bits_r[locate_class_r][locate_zone_r][locate_group_r];
-      if (clear_restore) begin
-        resolve_word[offset_of(locate_clear_bucket_r)] = 1'b1;
+    restore_bits = '0;
+    if (clear_restore) begin
+      restore_bits = way_decode(offset_of(locate_clear_bucket_r));
+    end
+  end
+
+  // Sort the sets of this cycle against the located group. A set inside it is
+  // merged into the word, and one before it competes with the set picked in
+  // the locate cycle.
+  pick_t     ahead_candidate[NUM_CANDIDATES];
+  way_word_t flight_bits;
+
+  always_comb begin
+    flight_bits = '0;
+    for (int port = 0; port < NUM_SET_PORTS; port++) begin
+      pos_t port_pos;
+      logic port_class;
+      port_pos = position(locate_cur_zone_r, i_set_zone[port], i_set_bucket[port]);
+      port_class = i_set_valid[port] && (class_idx_t'(i_set_class[port]) == locate_class_r);
+      ahead_candidate[port].pos = port_pos;
+      ahead_candidate[port].valid = port_class && (port_pos >= locate_start_pos_r) &&
+          (!locate_found_r || (group_pos_of(port_pos) < locate_group_pos));
+      if (port_class && (group_pos_of(port_pos) == locate_group_pos)) begin
+        flight_bits |= way_decode(offset_of(i_set_bucket[port]));
       end
     end
+    ahead_candidate[NUM_SET_PORTS].pos = locate_set_pick_r.pos;
+    ahead_candidate[NUM_SET_PORTS].valid = locate_set_pick_r.valid &&
+        (!locate_found_r || (group_pos_of(locate_set_pick_r.pos) < locate_group_pos));
   end
 
-  // Order the sets in flight while the bitmap word is read, so that only one
-  // compare follows the priority encoder
-  pick_t flight_pick;
-  pick_t bitmap_pick;
-  pick_t resolve_pick;
+  // Find the first bit of the located word, unless a set lies before it
+  way_word_t resolve_word;
+  pick_t     ahead_pick;
+  pick_t     resolve_pick;
+
+  assign resolve_word = (locate_bits | restore_bits | flight_bits) & locate_mask_r;
+  assign ahead_pick   = earliest(ahead_candidate);
 
   always_comb begin
-    flight_pick = locate_set_pick_r;
-    for (int i = 0; i < NUM_SET_PORTS; i++) begin
-      pick_t port_pick;
-      port_pick.pos = position(locate_cur_zone_r, i_set_zone[i], i_set_bucket[i]);
-      port_pick.valid = i_set_valid[i] && (set_class[i] == locate_class_r) &&
-          (port_pick.pos >= locate_start_pos_r);
-      flight_pick = earlier(flight_pick, port_pick);
+    resolve_pick = ahead_pick;
+    if (!ahead_pick.valid) begin
+      resolve_pick.valid = locate_found_r;
+      resolve_pick.pos   = {locate_group_pos, first_set(resolve_word)};
     end
   end
-
-  assign bitmap_pick.valid = locate_found_r;
-  assign bitmap_pick.pos = position(
-      locate_cur_zone_r, locate_zone_r, {locate_group_r, first_set(resolve_word)}
-  );
-  assign resolve_pick = earlier(flight_pick, bitmap_pick);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -451,25 +669,10 @@ module sqm_calendar
   a_search_class_in_range :
   assert property (p_search_class_in_range);
 
-  // Check summaries against the bitmap
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_summary_check
-    for (genvar z = 0; z < NUM_ZONES; z++) begin : g_zone
-      for (genvar b = 0; b < NUM_BLOCKS; b++) begin : g_block
-        logic [GROUPS_PER_BLOCK-1:0] group_any;
-        for (genvar g = 0; g < GROUPS_PER_BLOCK; g++) begin : g_group
-          assign group_any[g] = |bucket_bits_r[c][z][b*GROUPS_PER_BLOCK+g];
-        end
-
-        a_group_summary :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n)
-            group_bits_r[c][z][b] == group_any);
-
-        a_block_summary :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n)
-            block_bits_r[c][z][b] == |group_any);
-      end
-    end
-  end
+  // Check that a located group holds a bit
+  a_located_word_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (locate_valid_r && locate_found_r) |-> (resolve_word != '0));
 
   // Capture the bitmap of the searched class in zone order, with the sets
   // issued in the search cycle and the next one. A direct scan of it gives the
@@ -485,12 +688,14 @@ module sqm_calendar
 
   always_comb begin
     issue_order = '0;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      issue_order[g*WAYS+:WAYS] = bucket_bits_r[search_class][i_search_cur_zone][g];
-      issue_order[BUCKETS_PER_ZONE+g*WAYS+:WAYS] = bucket_bits_r[search_class][!i_search_cur_zone][g];
+    if (32'(i_search_class) < NUM_CLASSES) begin
+      issue_order = {
+        leaf_words[{search_class, !i_search_cur_zone}],
+        leaf_words[{search_class, i_search_cur_zone}]
+      };
     end
     for (int i = 0; i < NUM_SET_PORTS; i++) begin
-      if (i_set_valid[i] && (set_class[i] == search_class)) begin
+      if (i_set_valid[i] && (i_set_class[i] == i_search_class)) begin
         issue_order[position(i_search_cur_zone, i_set_zone[i], i_set_bucket[i])] = 1'b1;
       end
     end
@@ -499,7 +704,7 @@ module sqm_calendar
   always_comb begin
     locate_order_sets = locate_order_r;
     for (int i = 0; i < NUM_SET_PORTS; i++) begin
-      if (i_set_valid[i] && (set_class[i] == locate_class_r)) begin
+      if (i_set_valid[i] && (class_idx_t'(i_set_class[i]) == locate_class_r)) begin
         locate_order_sets[position(locate_cur_zone_r, i_set_zone[i], i_set_bucket[i])] = 1'b1;
       end
     end

@@ -218,10 +218,10 @@ module calendar_proof
       for (int c = 0; c < NUM_CLASSES; c++) begin
         for (int z = 0; z < 2; z++) begin
           for (int g = 0; g < BUCKETS_PER_ZONE / 16; g++) begin
-            assert (u_calendar.bucket_bits_r[c][z][g] == ref_bits[c][z*BUCKETS_PER_ZONE+g*16+:16]);
-            assert (u_calendar.group_bits_r[c][z][0][g] == (|u_calendar.bucket_bits_r[c][z][g]));
+            assert (u_calendar.leaf_words[c*2+z][g] == ref_bits[c][z*BUCKETS_PER_ZONE+g*16+:16]);
+            assert (u_calendar.group_words[c*2+z][0][g] == (|u_calendar.leaf_words[c*2+z][g]));
           end
-          assert (u_calendar.block_bits_r[c][z] == (|u_calendar.group_bits_r[c][z][0]));
+          assert (u_calendar.block_words[c*2+z] == (|u_calendar.group_words[c*2+z][0]));
         end
         assert (nonempty[c] == (ref_bits[c] != '0));
       end

@@ -24,6 +24,10 @@ module tb_calendar
     bit [7:0]    tag;
     order_t      issue_bits;
     order_t      flight_bits;
+    bit          issue_clear;
+    int unsigned issue_clear_pos;
+    bit          flight_clear;
+    int unsigned flight_clear_pos;
   } search_t;
 
   // Start position kinds
@@ -50,6 +54,13 @@ module tb_calendar
     MISS_START_OTHER_ZONE,
     NUM_HIT_KINDS
   } hit_kind_e;
+
+  // Clears of the bucket that a search returns
+  typedef enum int unsigned {
+    RACE_AT_ISSUE,
+    RACE_IN_FLIGHT,
+    NUM_RACE_KINDS
+  } race_kind_e;
 
   // Occupancy of the two zones at a search
   typedef enum int unsigned {
@@ -139,6 +150,8 @@ module tb_calendar
   int unsigned start_seen   [NUM_START_KINDS];
   int unsigned hit_seen     [  NUM_HIT_KINDS];
   int unsigned zone_seen    [ NUM_ZONE_KINDS];
+  int unsigned race_seen    [ NUM_RACE_KINDS];
+  int unsigned race_state;
   int unsigned hot_class;
   bit          hot_zone;
   phase_e      phase;
@@ -180,6 +193,46 @@ module tb_calendar
     end
     return {bits[BUCKETS_PER_ZONE-1:0], bits[ORDER_W-1:BUCKETS_PER_ZONE]};
   endfunction
+
+  // Sets on the ports of one class in zone order
+  function automatic order_t port_sets(input int unsigned class_id, input bit cur_zone);
+    order_t bits;
+    bits = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (set_valid[s] && (int'(set_class[s]) == class_id)) begin
+        bits[order_index(cur_zone, set_zone[s], set_bucket[s])] = 1'b1;
+      end
+    end
+    return bits;
+  endfunction
+
+  // Scan for the first set position at or after the start
+  function automatic bit first_from(input order_t bits, input int unsigned start_pos,
+                                    output int unsigned first_pos);
+    first_pos = 0;
+    for (int unsigned p = start_pos; p < ORDER_W; p++) begin
+      if (bits[p]) begin
+        first_pos = p;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned start_of(input search_t search);
+    return order_index(search.cur_zone, search.start_zone, search.start_bucket);
+  endfunction
+
+  // Aim the clear at the bucket that a search returns if nothing changes
+  task automatic race_clear(input search_t search, input order_t bits);
+    int unsigned first_pos;
+    if (first_from(bits, start_of(search), first_pos)) begin
+      clear_valid  = 1'b1;
+      clear_class  = class_id_t'(search.class_id);
+      clear_zone   = (first_pos >= BUCKETS_PER_ZONE) ? !search.cur_zone : search.cur_zone;
+      clear_bucket = bucket_t'(first_pos % BUCKETS_PER_ZONE);
+    end
+  endtask
 
   function automatic bucket_t random_bucket();
     return bucket_t'($urandom);
@@ -228,8 +281,18 @@ module tb_calendar
     endcase
   endtask
 
+  // Draw from a generator of its own, so that the races leave the other
+  // stimulus as it was without them
+  function automatic int unsigned race_random();
+    race_state ^= race_state << 13;
+    race_state ^= race_state >> 17;
+    race_state ^= race_state << 5;
+    return race_state;
+  endfunction
+
   // Drive one cycle of random operations
   task automatic drive_cycle();
+    int unsigned race_roll;
     int unsigned set_rate;
     int unsigned clear_rate;
     int unsigned class_id;
@@ -331,6 +394,26 @@ module tb_calendar
       set_bucket[1] = pending[pending.size()-1].start_bucket + bucket_t'($urandom_range(0, 20));
     end
 
+    // Race a clear against the result of the new search or of the one in flight
+    race_roll = race_random() % 10;
+    if (search_valid && (race_roll == 0)) begin
+      search_t search;
+      order_t  bits;
+      search.class_id = int'(search_class);
+      search.cur_zone = search_cur_zone;
+      search.start_zone = search_start_zone;
+      search.start_bucket = search_start_bucket;
+      bits = zone_order(model_bits[search.class_id], search.cur_zone);
+      race_clear(search, bits | port_sets(search.class_id, search.cur_zone));
+    end else if ((pending.size() > 0) && (race_roll == 1)) begin
+      search_t search;
+      search = pending[pending.size()-1];
+      if (search.valid) begin
+        race_clear(search, search.issue_bits | search.flight_bits | port_sets(
+                   search.class_id, search.cur_zone));
+      end
+    end
+
     for (int i = 0; i < 2; i++) begin
       class_id = $urandom_range(0, NUM_CLASSES - 1);
       if ((recent_class.size() > 0) && ($urandom_range(0, 1) == 0)) begin
@@ -356,17 +439,8 @@ module tb_calendar
     hit_kind_e   kind;
     string       text;
     bits = search.issue_bits | search.flight_bits;
-    start_pos = int'(search.start_zone != search.cur_zone) * BUCKETS_PER_ZONE +
-        int'(search.start_bucket);
-    found = 1'b0;
-    first_pos = 0;
-    for (int unsigned p = start_pos; p < ORDER_W; p++) begin
-      if (bits[p]) begin
-        found = 1'b1;
-        first_pos = p;
-        break;
-      end
-    end
+    start_pos = start_of(search);
+    found = first_from(bits, start_pos, first_pos);
 
     if (found) begin
       bit      zone;
@@ -390,6 +464,12 @@ module tb_calendar
         kind = HIT_LATER_BLOCK;
       end else begin
         kind = HIT_OTHER_ZONE;
+      end
+      if (search.issue_clear && (search.issue_clear_pos == first_pos)) begin
+        race_seen[RACE_AT_ISSUE]++;
+      end
+      if (search.flight_clear && (search.flight_clear_pos == first_pos)) begin
+        race_seen[RACE_IN_FLIGHT]++;
       end
     end else begin
       $sformat(text, "search class %0d cz %0d start %0d/%0d: expected none, seen found %0d %0d/%0d",
@@ -449,6 +529,10 @@ module tb_calendar
               1'b1;
         end
       end
+      if (clear_valid && (int'(clear_class) == pending[i].class_id)) begin
+        pending[i].flight_clear = 1'b1;
+        pending[i].flight_clear_pos = order_index(pending[i].cur_zone, clear_zone, clear_bucket);
+      end
     end
 
     if (in_reset) begin
@@ -467,12 +551,11 @@ module tb_calendar
     search.start_bucket = search_start_bucket;
     search.tag = search_tag;
     search.issue_bits = zone_order(model_bits[int'(search_class)], search_cur_zone);
-    search.flight_bits = '0;
-    for (int s = 0; s < 2; s++) begin
-      if (set_valid[s] && (set_class[s] == search_class)) begin
-        search.flight_bits[order_index(search_cur_zone, set_zone[s], set_bucket[s])] = 1'b1;
-      end
-    end
+    search.flight_bits = port_sets(search.class_id, search.cur_zone);
+    search.issue_clear = clear_valid && (clear_class == search_class);
+    search.issue_clear_pos = order_index(search_cur_zone, clear_zone, clear_bucket);
+    search.flight_clear = 1'b0;
+    search.flight_clear_pos = 0;
     pending.push_back(search);
 
     if (clear_valid) begin
@@ -506,6 +589,7 @@ module tb_calendar
     passed = 0;
     failed = 0;
     resets_done = 0;
+    race_state = 32'h2545_f491;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       model_bits[c] = '0;
     end
@@ -575,6 +659,10 @@ module tb_calendar
     for (int k = 0; k < NUM_ZONE_KINDS; k++) begin
       $display("zones %-18s %0d", zone_kind_e'(k), zone_seen[k]);
       check(zone_seen[k] > 0, "zone occupancy never seen");
+    end
+    for (int k = 0; k < NUM_RACE_KINDS; k++) begin
+      $display("clear %-18s %0d", race_kind_e'(k), race_seen[k]);
+      check(race_seen[k] > 0, "clear of the returned bucket never raced");
     end
     check(resets_done == 1, "reset under traffic");
 
