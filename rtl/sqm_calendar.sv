@@ -583,7 +583,8 @@ module sqm_calendar
 
   // Sort the sets of this cycle against the located group. A set inside it is
   // merged into the word, and one before it competes with the set picked in
-  // the locate cycle.
+  // the locate cycle. That set is in the bitmap by now, so it competes only
+  // when it lies before the located group.
   pick_t     ahead_candidate[NUM_CANDIDATES];
   way_word_t flight_bits;
 
