@@ -99,6 +99,11 @@ test: check-filelist check-unit-tests
 long: check-filelist
 	BUILD_DIR=$(BUILD_DIR)/long RUN_TIMEOUT=7200 $(REGRESSION) dv/tests/cases/long.txt
 
+# Loss-ratio grid at two-to-one overload, 2 and 4 delay classes (outside CI)
+.PHONY: loss
+loss: check-filelist
+	BUILD_DIR=$(BUILD_DIR)/loss RUN_TIMEOUT=7200 $(REGRESSION) dv/tests/cases/loss_grid.txt
+
 # Run every proof
 FORMAL_PROOFS = $(sort $(wildcard formal/*/*.sby))
 

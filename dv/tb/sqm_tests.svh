@@ -920,6 +920,7 @@ initial begin
     "lone_flow_rate": test_lone_flow_rate();
     "one_flow_per_bucket": test_one_flow_per_bucket();
     "many_flows_bucket": test_many_flows_bucket();
+    "loss_ratio": test_loss_ratio();
     default: tb_fail("unknown test");
   endcase
 end
