@@ -26,7 +26,8 @@ the case has no test yet.
        after a fallback discard and at an LW load.
      - Loss-calibration unit test (counter rule, fallback clamps and loads
        against its model), ``no_low_packet`` and the ``overload`` runs against
-       the reference model. The loss-ratio runs are not built.
+       the reference model. ``loss_ratio`` at target 8 and mixes 0.3 and 1.4
+       (LW near 2.4 and 11.2) in ``make loss``.
    * - R2
      - Every discard added every class's meter to its deficit. The high
        classes saturated during low discards and the lowest class took every
@@ -35,8 +36,9 @@ the case has no test yet.
      - A discard updates only the deficits of its own loss priority, which
        then sum to a constant and saturate only for classes without packets.
      - Loss-calibration unit test (deficits of one priority against its model)
-       at 2 and 4 delay classes. The 10 % class-equality measurement is not
-       built.
+       at 2 and 4 delay classes. ``loss_ratio`` measures the loss-rate spread
+       of the classes of each priority at 2 and 4 delay classes in
+       ``make loss``.
    * - R3
      - Inserts were placed in the head window only before its last entry. An
        insert behind the last entry but before a fetch in flight was skipped,
@@ -112,7 +114,8 @@ the case has no test yet.
      - high (requirement)
      - No design change. The full grid is run and the unreachable points are
        reported against the requirement with the bound.
-     - Not run. The loss-ratio grid is not built.
+     - ``make loss`` runs targets 8, 32 and 128 at mixes 0.3 to 3 and
+       reports the points above the bound with the ratio that they reach.
    * - R11
      - A delay bound change could be applied to stored arrival times by the
        RTL and to due times by the model.
