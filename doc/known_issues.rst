@@ -30,6 +30,32 @@ Design
   build with 64-byte packets at 400 % load).
 * The walker's ability to keep every class head in its window at one removal
   per slot is shown by tests and an assertion, not proved.
+* Pushouts of a class are not shared among its flows in proportion to their
+  rates, which the requirement wants within 5 %. A pushout takes the class
+  head in a slot that the MAC leaves free, while EDD sends a class when its
+  head packet is the oldest. A flow with a short queue has a young head
+  packet, so its class tends to wait while that flow is the head, and the
+  flow takes more of the class's pushouts, which keeps its queue short. Every
+  flow still gets its weight's share of removals (transmits and pushouts
+  together). The mechanism was inferred from these per-flow counts. In ``make loss`` the worst
+  flow of every point misses its rate share by 51 % to 475 %, and the runs
+  match the reference model packet for packet, so the behaviour follows the
+  specification.
+* With 4 delay classes the loss rates of the classes of one loss priority
+  spread by more than the 10 % that the requirement allows at three points
+  of ``make loss``. At target 128 and mix 3 the low-priority class of delay
+  class 0, which has the smallest load and the shortest delay bound, loses
+  15.4 % less than the others. It is likely often without a head when a low
+  discard falls due, and its deficit saturates at the meter sum meanwhile, so
+  the discards that it misses are not made up. This was inferred from the
+  counts and not traced. At mix 0.3 (targets 8 and 128, 15.7 % and 13.7 %)
+  the spread is among the high-priority classes, where most discards are
+  fallbacks and each class has only 400 to 1,600 pushouts in the window.
+* At target 128 and mix 1, which the bound allows, the loss-rate ratio reaches
+  42.9 with 2 delay classes and 91.3 with 4. There the low-priority classes
+  must lose 128 of every 129 packets, so they are often without a head when a
+  full discard wants low priority, and the discard falls back to high
+  priority.
 * The calendar bitmaps are flip-flops (about 70,000 bits at full size), which
   makes the block far larger than the 40,000 cells that the layout flow takes
   whole.
@@ -37,8 +63,23 @@ Design
 Verification
 ------------
 
-* The fairness check on every departure, the loss-accuracy grid and the rate
-  measurement with pushout active over 100,000 cycles are not built.
+* The fairness check on every departure and the rate measurement with
+  pushout active over 100,000 cycles are not built.
+* At two-to-one overload the loss-rate ratio cannot exceed 2 / (1 - m) for a
+  low-to-high mix m below 1, because even losing every low-priority packet
+  leaves half of the offered load to discard. The ``make loss`` points at
+  mixes 0.3 and 0.5 for targets 8, 32 and 128, and at mix 0.8 for targets 32
+  and 128, lie at or above that bound (2.86, 4 and 10). They run and report
+  the ratio that they reach, which does not fail them.
+* The ``make loss`` points that fail a check are listed in
+  ``dv/tests/cases/known_failures.txt`` with the check. The regression runs
+  one of them (``min loss_ratio 1``) with every check and a second point
+  without the flow-share check, so that it still guards the loss ratio, the
+  class spread and the loss weight.
+* The flow-share check is made at the end of the window for every flow with
+  200 or more pushouts. At 200 pushouts the sampling spread alone is about
+  7 % of the share, so even a design that shares pushouts exactly by rate
+  could miss 5 % on its least-discarded flows.
 * ``sqm_departure`` has no unit testbench.
 * ``make coverage`` misses 90 % line coverage in ``sqm_head_window.sv``
   (88.9 %) and two cover points of the test plan, a missed insert behind the

@@ -61,6 +61,7 @@ The ports, the slot order and the registers are specified in
 | `make coverage` | line and branch coverage of the regression and the test plan's cover points |
 | `make mutants` | runs each deliberate one-line fault of `dv/mutants/mutants.tsv` on a copy against its test |
 | `make long` | the 20-seed acceptance runs of the exact schedule (outside CI) |
+| `make loss` | the loss-ratio grid at two-to-one overload, 2 and 4 delay classes (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of the default build with the OpenROAD flow (outside CI) |
 
 CI runs `.ci/run`, which checks for the tools and calls `make lint elab test
@@ -92,9 +93,74 @@ pipe was added. That change only affects the cycles after a reset of one or
 two cycles, which the long runs do not use.
 
 Not measured yet: the departure rate of 64-byte packets with pushout active
-over 100,000 cycles, the fairness bound on every departure, the loss-ratio
-grid, and timing of the full-size build (`make synth` has not finished a
-run).
+over 100,000 cycles, the fairness bound on every departure, and timing of the
+full-size build (`make synth` has not finished a run).
+
+### Loss accuracy
+
+`make loss` runs `loss_ratio` at two-to-one overload of 160-byte packets on
+the `min` build (2 delay classes) and the `flows_max` build (4 delay
+classes), with three flows per class at rates 1:2:4 (see `dv/README.md`). A
+point measures over the window that closes at its 4,000th high-priority
+pushout. The bound is 2 / (1 - m) for a mix m below 1, and points at or above
+it are unreachable. The class spread is the largest over the smallest loss
+rate among the classes of one loss priority, less one. The flow share error is
+the largest relative error of a flow's share of its class's pushouts against
+its share of the offered packets, over the flows with 200 pushouts or more.
+The requirement allows 5 %, 10 % and 5 %. At every load that was checked,
+`LOSS_WEIGHT` equalled the reference model's value and lay within 1.6e-5 of
+the formula computed in double precision from the meters read over APB.
+
+| Target | Mix | Delay classes | Ratio measured | Bound | Ratio check | Class spread, low / high | Worst flow share error | Loss weight loads checked | Run |
+|---|---|---|---|---|---|---|---|---|---|
+| 8 | 0.3 | 2 | 2.84 | 2.86 | unreachable | 0.2 % / 0.5 % | 112 % | 3 | fail |
+| 8 | 0.5 | 2 | 4.09 | 4.00 | unreachable | 0.1 % / 2.7 % | 298 % | 4 | fail |
+| 8 | 0.8 | 2 | 7.94 | 10.00 | pass | 2.3 % / 3.6 % | 425 % | 5 | fail |
+| 8 | 1.0 | 2 | 8.18 | none | pass | 0.2 % / 2.6 % | 84 % | 6 | fail |
+| 8 | 1.4 | 2 | 7.96 | none | pass | 0.4 % / 2.3 % | 183 % | 7 | fail |
+| 8 | 2.0 | 2 | 7.98 | none | pass | 0.7 % / 0.7 % | 180 % | 8 | fail |
+| 8 | 3.0 | 2 | 8.02 | none | pass | 0.7 % / 1.1 % | 370 % | 11 | fail |
+| 32 | 0.3 | 2 | 2.86 | 2.86 | unreachable | 0.0 % / 4.2 % | 134 % | 3 | fail |
+| 32 | 0.5 | 2 | 4.01 | 4.00 | unreachable | 0.2 % / 3.6 % | 287 % | 4 | fail |
+| 32 | 0.8 | 2 | 10.40 | 10.00 | unreachable | 0.0 % / 0.9 % | 130 % | 6 | fail |
+| 32 | 1.0 | 2 | 31.81 | none | pass | 0.7 % / 0.1 % | 414 % | 14 | fail |
+| 32 | 1.4 | 2 | 32.14 | none | pass | 1.0 % / 0.9 % | 98 % | 18 | fail |
+| 32 | 2.0 | 2 | 32.10 | none | pass | 0.5 % / 0.0 % | 219 % | 24 | fail |
+| 32 | 3.0 | 2 | 31.96 | none | pass | 0.0 % / 0.2 % | 128 % | 35 | fail |
+| 128 | 0.3 | 2 | 2.90 | 2.86 | unreachable | 0.0 % / 2.1 % | 173 % | 3 | fail |
+| 128 | 0.5 | 2 | 4.04 | 4.00 | unreachable | 0.1 % / 1.3 % | 219 % | 4 | fail |
+| 128 | 0.8 | 2 | 9.65 | 10.00 | unreachable | 2.8 % / 1.0 % | 141 % | 5 | fail |
+| 128 | 1.0 | 2 | 42.86 | none | **fail** | 6.6 % / 2.4 % | 160 % | 17 | fail |
+| 128 | 1.4 | 2 | 128.12 | none | pass | 0.3 % / 0.1 % | 75 % | 63 | fail |
+| 128 | 2.0 | 2 | 127.98 | none | pass | 1.3 % / 0.1 % | 206 % | 89 | fail |
+| 128 | 3.0 | 2 | 128.05 | none | pass | 1.2 % / 0.2 % | 116 % | 132 | fail |
+| 8 | 0.3 | 4 | 2.93 | 2.86 | unreachable | 0.0 % / 15.7 % | 205 % | 3 | fail |
+| 8 | 0.5 | 4 | 4.00 | 4.00 | unreachable | 0.1 % / 4.7 % | 318 % | 4 | fail |
+| 8 | 0.8 | 4 | 7.87 | 10.00 | pass | 3.5 % / 5.1 % | 179 % | 5 | fail |
+| 8 | 1.0 | 4 | 7.97 | none | pass | 5.6 % / 4.9 % | 475 % | 6 | fail |
+| 8 | 1.4 | 4 | 8.03 | none | pass | 4.1 % / 3.9 % | 442 % | 7 | fail |
+| 8 | 2.0 | 4 | 8.04 | none | pass | 1.8 % / 3.1 % | 434 % | 8 | fail |
+| 8 | 3.0 | 4 | 7.98 | none | pass | 1.1 % / 3.8 % | 156 % | 11 | fail |
+| 32 | 0.3 | 4 | 2.96 | 2.86 | unreachable | 0.1 % / 4.6 % | 198 % | 3 | fail |
+| 32 | 0.5 | 4 | 3.94 | 4.00 | unreachable | 0.1 % / 3.2 % | 190 % | 3 | fail |
+| 32 | 0.8 | 4 | 10.10 | 10.00 | unreachable | 0.2 % / 1.2 % | 145 % | 6 | fail |
+| 32 | 1.0 | 4 | 31.80 | none | pass | 2.7 % / 1.9 % | 88 % | 14 | fail |
+| 32 | 1.4 | 4 | 31.84 | none | pass | 2.3 % / 0.8 % | 200 % | 18 | fail |
+| 32 | 2.0 | 4 | 31.95 | none | pass | 3.9 % / 1.5 % | 317 % | 24 | fail |
+| 32 | 3.0 | 4 | 32.02 | none | pass | 0.5 % / 0.5 % | 75 % | 35 | fail |
+| 128 | 0.3 | 4 | 2.85 | 2.86 | unreachable | 0.3 % / 13.7 % | 160 % | 3 | fail |
+| 128 | 0.5 | 4 | 4.00 | 4.00 | unreachable | 0.0 % / 4.6 % | 258 % | 4 | fail |
+| 128 | 0.8 | 4 | 10.09 | 10.00 | unreachable | 0.0 % / 5.1 % | 169 % | 6 | fail |
+| 128 | 1.0 | 4 | 91.35 | none | **fail** | 3.3 % / 1.1 % | 271 % | 34 | fail |
+| 128 | 1.4 | 4 | 127.85 | none | pass | 4.0 % / 0.4 % | 219 % | 63 | fail |
+| 128 | 2.0 | 4 | 127.85 | none | pass | 9.2 % / 0.5 % | 208 % | 89 | fail |
+| 128 | 3.0 | 4 | 128.00 | none | pass | 15.4 % / 9.1 % | 51 % | 133 | fail |
+
+No point passes every check. The loss-rate ratio is met at every reachable
+point but target 128 at mix 1, the flow share error misses at every point, and
+the class spread misses at three points with 4 delay classes. The causes are
+in `doc/known_issues.rst`. The full grid took 89 minutes on two jobs of a
+shared 8-core machine, after 20 minutes of building.
 
 ## Known issues
 

@@ -56,6 +56,12 @@ size, so you run them apart from the regression:
 BUILD_DIR=build/verif/long RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/long.txt
 ```
 
+The loss-ratio grid of `dv/tests/cases/loss_grid.txt` runs every target
+ratio at every mix on the `min` (2 delay classes) and `flows_max` (4 delay
+classes) builds. Its last run took 89 minutes on two jobs of a shared 8-core
+machine, so `make loss` runs it apart from the regression. Set `JOBS` to
+limit the parallel runs.
+
 Two more configurations put `NUM_FLOWS` and `NUM_CELLS` at opposite ends, so
 that the sweep length follows the other parameter. Their runs are in
 `dv/tests/cases/params.txt`.
@@ -81,6 +87,11 @@ that the sweep length follows the other parameter. Their runs are in
 | `+max_cycles=N` | longest run in cycles (4000000) |
 | `+trace` | print every transfer |
 | `+verbose` | print every APB access |
+| `+target=N` | `loss_ratio` target ratio, written to `TARGET_RATIO` as N x 256 (8 by default) |
+| `+mix_percent=N` | `loss_ratio` low-to-high offered mix in percent (100 by default) |
+| `+high_discards=N` | `loss_ratio` high-priority discards that close the window (4000) |
+| `+warmup_intervals=N` | `loss_ratio` load intervals before the window opens (3) |
+| `+no_share_check` | `loss_ratio` reports the flow-share error without failing on it |
 | `+verilator+rand+reset+2` | start from random flop values |
 
 ## Tests
@@ -99,6 +110,7 @@ that the sweep length follows the other parameter. Their runs are in
 | `epoch_wrap` | A flow empties its class, the class restarts 65535 more times until its epoch wraps, and the flow's previous finish is used again, which a hand-computed order checks. |
 | `registers` | Reset values, read-back, every kind of refused write, and the sticky `ERROR` bit. |
 | `unmapped_read` | Reads of unmapped addresses. |
+| `loss_ratio` | Two-to-one overload of fixed 160-byte packets at one target ratio and low-to-high mix (see Loss accuracy). |
 
 ## Checks
 
@@ -125,6 +137,39 @@ The scoreboard checks, on every cycle:
 A watchdog fails a run in which nothing moves for 50000 cycles while work is
 pending. At the end of each test the traffic stops, the block drains, and
 every status register and counter is read and checked.
+
+## Loss accuracy
+
+`loss_ratio` offers fixed 160-byte packets at 200 % of what the MAC takes
+(0.36 descriptors per cycle, below the limit of one every two cycles). Every
+class has three flows at rates 1:2:4 with inverse weights 1024, 512 and 256
+(in 1/256 units), delay class d carries d + 1 parts of its loss priority's
+load, and the mix sets the low-priority load over the high-priority load. The
+MAC is paced at 100 Gb/s without stalls and the buffer manager is always
+ready.
+
+After each loss weight load the test reads `LOSS_WEIGHT` and every `METER`
+over APB. The weight must equal the model's bit for bit and lie within 2^-10
+of TR / 256 x SL / SH computed in double precision from the meters read. The
+measurement window opens at the third load, once the buffer is full and the
+meters have settled, and closes at the 4,000th high-priority pushout. The
+checker `dv/tb/sqm_loss_checker.svh` counts offered packets (enqueue
+transfers) and pushouts per class and per flow in the window, and the test
+then checks:
+
+| Check | Limit |
+|---|---|
+| Low-priority loss rate over high-priority loss rate | within 5 % of the target |
+| Largest over smallest loss rate among the classes of one loss priority | at most 1.10 |
+| Discard share of a flow in its class over its offered share, for every flow with 200 or more pushouts | within 5 % of 1 |
+| `LOSS_WEIGHT` at every load | equal to the model's and within 2^-10 of double precision |
+
+With a mix m below 1, the ratio cannot exceed 2 / (1 - m) at two-to-one
+overload, because even losing every low-priority packet leaves half of the
+offered load to discard. A point whose target lies at or above that bound is
+reported as `unreachable` and its ratio does not fail the run. The other three
+checks apply at every point. Each run prints one `LOSS` line with the
+results before its verdict.
 
 ## Reference model
 
