@@ -159,7 +159,10 @@ the formula computed in double precision from the meters read over APB.
 No point passes every check. The loss-rate ratio is met at every reachable
 point but target 128 at mix 1, the flow share error misses at every point, and
 the class spread misses at three points with 4 delay classes. The causes are
-in `doc/known_issues.rst`. The full grid took 89 minutes on two jobs of a
+in `doc/known_issues.rst`. A few unreachable points measure up to 4 % above
+their bound, which holds for the long run only, because the packets that are
+buffered when the window opens are counted when they leave but not as
+offered. The full grid took 89 minutes on two jobs of a
 shared 8-core machine, after 20 minutes of building.
 
 ## Known issues
