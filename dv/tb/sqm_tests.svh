@@ -922,6 +922,7 @@ initial begin
     "many_flows_bucket": test_many_flows_bucket();
     "flow_table_load": test_flow_table_load();
     "flow_table_first_cycle": test_flow_table_first_cycle();
+    "loss_ratio": test_loss_ratio();
     default: tb_fail("unknown test");
   endcase
 end
