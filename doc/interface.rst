@@ -399,7 +399,9 @@ takes part in the next slot. Only visible flows can be class heads. A class
 has a head when it has a visible flow. A flow that is not yet visible still
 counts as packets of its class, so the class does not restart under it
 (step 5 of a removal), and its stamp is the one computed in the slot that made
-it backlogged.
+it backlogged. It is appended to its bucket's list in that slot too, so it
+takes its place in the calendar order ahead of flows appended later, and is
+only skipped as a head until it is visible.
 
 Calendar order
 ~~~~~~~~~~~~~~
