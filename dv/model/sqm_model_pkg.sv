@@ -18,6 +18,7 @@ package sqm_model_pkg;
   localparam int unsigned IN_DEPTH = 8;
   localparam int unsigned INTERVAL_SLOTS = 32768;
   localparam int unsigned LW_LOAD_DELAY = 32;
+  localparam int unsigned VISIBLE_LATENCY = 2;
   localparam int unsigned MAX_CLASSES = 8;
   localparam int unsigned MIN_LENGTH = 64;
   localparam int unsigned MAX_LENGTH = 9216;
@@ -153,6 +154,7 @@ package sqm_model_pkg;
     int flow_head[];
     int flow_tail[];
     int unsigned flow_count[];
+    longint visible_slot[];
 
     // Descriptor pool of buffered packets
     int unsigned desc_handle[];
@@ -228,6 +230,7 @@ package sqm_model_pkg;
       flow_head = new[flows];
       flow_tail = new[flows];
       flow_count = new[flows];
+      visible_slot = new[flows];
       desc_handle = new[cells];
       desc_length = new[cells];
       desc_due = new[cells];
@@ -276,6 +279,7 @@ package sqm_model_pkg;
         flow_head[f] = -1;
         flow_tail[f] = -1;
         flow_count[f] = 0;
+        visible_slot[f] = 0;
       end
       bucket_first.delete();
       bucket_last.delete();
@@ -408,44 +412,71 @@ package sqm_model_pkg;
       return index;
     endfunction
 
-    // First non-empty bucket of a class in zone order
-    function int head_key(int unsigned class_id);
+    function bit flow_visible(int flow);
+      return longint'(slot) >= visible_slot[flow];
+    endfunction
+
+    // First visible flow of a class in zone order, with its bucket and the flow ahead of it
+    function int find_head(int unsigned class_id, output int key, output int ahead);
       int base;
-      int key;
+      int flow;
+      bit seen;
+      key   = -1;
+      ahead = -1;
       if (class_packets[class_id] == 0) return -1;
+      seen = 0;
       for (int pass = 0; pass < 2; pass++) begin
         base = int'(class_id * 2 * buckets + ((zone_cur[class_id] ^ pass[0]) ? buckets : 0));
         key  = first_key_from(base);
-        if (key >= 0 && key < base + int'(buckets)) return key;
+        while (key >= 0 && key < base + int'(buckets)) begin
+          seen  = 1;
+          ahead = -1;
+          flow  = bucket_first[key];
+          while (flow >= 0) begin
+            if (flow_visible(flow)) return flow;
+            ahead = flow;
+            flow  = (bucket_last[key] == flow) ? -1 : bucket_link[flow];
+          end
+          key = first_key_from(key + 1);
+        end
       end
-      error_text = $sformatf(
-          "model: class %0d holds %0d packets but its calendar is empty",
-          class_id,
-          class_packets[class_id]
-      );
+      if (!seen)
+        error_text = $sformatf(
+            "model: class %0d holds %0d packets but its calendar is empty",
+            class_id,
+            class_packets[class_id]
+        );
+      key   = -1;
+      ahead = -1;
       return -1;
     endfunction
 
     function int head_flow(int unsigned class_id);
       int key;
-      key = head_key(class_id);
-      if (key < 0) return -1;
-      return bucket_first[key];
+      int ahead;
+      return find_head(class_id, key, ahead);
+    endfunction
+
+    function bit has_head(int unsigned class_id);
+      return head_flow(class_id) >= 0;
     endfunction
 
     // Remove the head packet of a class
     function out_entry_t remove_head(int unsigned class_id);
       out_entry_t entry;
       int key;
+      int ahead;
       int flow;
       int desc;
       longint fin;
       int unsigned cells;
 
-      // Pop the head flow from its bucket
-      key  = head_key(class_id);
-      flow = bucket_first[key];
-      if (bucket_last[key] == flow) begin
+      // Unlink the head flow from its bucket
+      flow = find_head(class_id, key, ahead);
+      if (ahead >= 0) begin
+        bucket_link[ahead] = bucket_link[flow];
+        if (bucket_last[key] == flow) bucket_last[key] = ahead;
+      end else if (bucket_last[key] == flow) begin
         bucket_first.delete(key);
         bucket_last.delete(key);
       end else begin
@@ -545,6 +576,7 @@ package sqm_model_pkg;
         base = prev_finish[flow];
       else base = vtime[class_id];
       finish[flow] = (base + longint'(entry.length) * longint'(entry.weight)) & FIN_MASK;
+      visible_slot[flow] = longint'(slot) + VISIBLE_LATENCY;
       calendar_append(flow, class_id);
     endfunction
 
@@ -601,16 +633,15 @@ package sqm_model_pkg;
         deficit[c] += meter[c];
       end
       for (int c = int'(loss_priority); c < int'(num_classes); c += 2)
-      if (class_packets[c] != 0 && (victim < 0 || deficit[c] > deficit[victim])) victim = c;
+      if (has_head(c) && (victim < 0 || deficit[c] > deficit[victim])) victim = c;
       deficit[victim] -= meter_sum;
       for (int c = int'(loss_priority); c < int'(num_classes); c += 2)
       deficit[c] = clamp(deficit[c], meter_sum);
       return uint_t'(victim);
     endfunction
 
-    function bit priority_holds(int unsigned loss_priority);
-      for (int c = int'(loss_priority); c < int'(num_classes); c += 2)
-      if (class_packets[c] != 0) return 1;
+    function bit priority_has_head(int unsigned loss_priority);
+      for (int c = int'(loss_priority); c < int'(num_classes); c += 2) if (has_head(c)) return 1;
       return 0;
     endfunction
 
@@ -651,7 +682,7 @@ package sqm_model_pkg;
         best = -1;
         best_key = 0;
         for (int c = 0; c < int'(num_classes); c++) begin
-          if (class_packets[c] != 0) begin
+          if (has_head(c)) begin
             key = edd_key(c, now);
             if (best < 0 || key < best_key) begin
               best = c;
@@ -710,12 +741,12 @@ package sqm_model_pkg;
         int unsigned victim;
         full_due = occupancy > full_mark;
         threshold_due = !full_due && admitted_now && high_cells > threshold &&
-            discard_count + ONE <= loss_weight && priority_holds(0);
+            discard_count + ONE <= loss_weight && priority_has_head(0);
         if (full_due || threshold_due) begin
           want_low = threshold_due || (discard_count + ONE <= loss_weight);
           loss_priority = want_low ? 0 : 1;
           fallback = 0;
-          if (!priority_holds(loss_priority)) begin
+          if (!priority_has_head(loss_priority)) begin
             loss_priority = 1 - loss_priority;
             fallback = 1;
           end

@@ -28,6 +28,7 @@ module sqm_model_test;
   sqm_model model;
   event_t events[$];
   int unsigned tx_seen[$];
+  int unsigned tx_slots[$];
   out_entry_t disc_seen[$];
   int unsigned failures;
   int unsigned mac_open_cycle;
@@ -63,6 +64,7 @@ module sqm_model_test;
   function automatic void run(int unsigned cycles);
     model.reset();
     tx_seen.delete();
+    tx_slots.delete();
     disc_seen.delete();
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
       foreach (events[i]) begin
@@ -80,6 +82,7 @@ module sqm_model_test;
           model.tx_expected.size() != 0 &&
           model.next_slot_cycle() - 2 >= longint'(INIT + 2 * model.tx_expected[0].slot + 4)) begin
         tx_seen.push_back(model.tx_expected[0].handle);
+        tx_slots.push_back(model.tx_expected[0].slot);
         void'(model.tx_expected.pop_front());
         model.tx_transfer(cycle);
       end
@@ -365,6 +368,116 @@ module sqm_model_test;
       32'hC3
     };
     expect_tx("previous_finish", order);
+
+    // A new flow waits VISIBLE_LATENCY slots before it can overtake a backlogged one
+    $display("case visible_order");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(12, 32'h84, 12);
+    wr(INIT, 32'h10000, flow_word(1, 1, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
+    wr(INIT + 2, 32'h10008, flow_word(1, 0, 1));
+    fillers(2100);
+    for (int unsigned i = 0; i < 10; i++) enq(2200 + 2 * i, 1, 64, 32'hA1 + i);
+    enq(2404, 2, 64, 32'hB1);
+    mac_open_cycle  = 2400;
+    disc_open_cycle = 0;
+    run(3000);
+    order = {
+      32'h100,
+      32'h101,
+      32'h102,
+      32'h103,
+      32'h104,
+      32'h105,
+      32'h106,
+      32'h107,
+      32'hA1,
+      32'hA2,
+      32'hA3,
+      32'hA4,
+      32'hA5,
+      32'hA6,
+      32'hB1,
+      32'hA7,
+      32'hA8,
+      32'hA9,
+      32'hAA
+    };
+    expect_tx("visible_order", order);
+    if (tx_slots.size() == order.size()) begin
+      expect_value("slot of A5", tx_slots[12], 181);
+      expect_value("slot of B1", tx_slots[14], 183);
+    end
+
+    // A class emptied by a departure restarts before a new flow is stamped in the same slot
+    $display("case restart_and_arrival");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(INIT, 32'h10004, flow_word(1, 0, 256));
+    wr(INIT + 1, 32'h10008, flow_word(1, 0, 512));
+    enq(2200, 1, 64, 32'hA1);
+    enq(2204, 2, 64, 32'hB1);
+    mac_open_cycle = 0;
+    run(2400);
+    order = {32'hA1, 32'hB1};
+    expect_tx("restart_and_arrival", order);
+    if (tx_slots.size() == 2) begin
+      expect_value("slot of A1", tx_slots[0], 81);
+      expect_value("slot of B1", tx_slots[1], 83);
+    end
+    expect_value("previous finish of A", model.prev_finish[1], 16384);
+    expect_value("previous finish of B", model.prev_finish[2], 32768);
+    expect_value("previous epoch of B", model.prev_epoch[2], 1);
+    expect_value("E[0]", model.epoch[0], 2);
+
+    // A full discard due as a low flow enters an empty class falls back to the high class
+    $display("case visible_fallback");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(INIT, 32'h10000, flow_word(1, 3, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
+    wr(INIT + 2, 32'h10008, flow_word(1, 1, 256));
+    fillers(2100);
+    for (int unsigned i = 0; i < 54; i++) enq(2200 + 2 * i, 2, 9216, 32'h1000 + i);
+    enq(2308, 2, 8192, 32'h1036);
+    enq(2310, 1, 64, 32'hA1);
+    mac_open_cycle  = 100000;
+    disc_open_cycle = 0;
+    run(3000);
+    handles = {32'h1000};
+    reasons = {REASON_PUSHOUT_FULL};
+    classes = {1};
+    expect_disc("visible_fallback", handles, reasons, classes);
+    expect_value("fallbacks", model.stat_fallback, 1);
+    expect_value("CNT", model.discard_count, -64'sh1_0000);
+    expect_value("occupancy", model.occupancy, 1941);
+    expect_value("class 0 packets", model.class_packets[0], 1);
+
+    // Pushout of a class head while a flow that is not yet visible waits in the class
+    $display("case visible_pushout");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(INIT, 32'h10000, flow_word(1, 3, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
+    wr(INIT + 2, 32'h10008, flow_word(1, 1, 256));
+    wr(INIT + 3, 32'h1000C, flow_word(1, 0, 512));
+    fillers(2100);
+    enq(2200, 1, 64, 32'hA1);
+    for (int unsigned i = 0; i < 54; i++) enq(2202 + 2 * i, 2, 9216, 32'h1000 + i);
+    enq(2310, 2, 7936, 32'h1036);
+    enq(2312, 3, 64, 32'hB1);
+    mac_open_cycle = 100000;
+    run(3000);
+    handles = {32'hA1};
+    reasons = {REASON_PUSHOUT_FULL};
+    classes = {0};
+    expect_disc("visible_pushout", handles, reasons, classes);
+    expect_value("V[0]", model.vtime[0], 16384);
+    expect_value("E[0]", model.epoch[0], 0);
+    expect_value("finish of B", model.finish[3], 32768);
+    expect_value("CNT", model.discard_count, 32'h1_0000);
+    expect_value("occupancy", model.occupancy, 1976);
 
     // Meters after one interval and the loss weight load 32 slots later
     $display("case loss_weight");

@@ -458,7 +458,7 @@ task automatic test_mark_recovers();
   finish_test();
 endtask
 
-// Pushout of the packet admitted in its slot, then departures and pushouts back to back
+// Full discard as a low packet enters an empty class, then departures and pushouts back to back
 task automatic test_same_packet();
   int unsigned flow_low;
   int unsigned flow_high_a;
@@ -487,15 +487,19 @@ task automatic test_same_packet();
   u_fabric.send(flow_low, 64, 32'hA0000);
   wait_cycles(60);
   tb_note($sformatf(
-          "cycle %0d: class 0 admitted %0d and pushed out %0d, full discards %0d",
+          "cycle %0d: class 0 admitted %0d and pushed out %0d, full discards %0d, fallbacks %0d",
           now_cycle(),
           u_scoreboard.model.admitted[0],
           u_scoreboard.model.pushed_out[0],
-          u_scoreboard.model.stat_full
+          u_scoreboard.model.stat_full,
+          u_scoreboard.model.stat_fallback
           ));
-  if (u_scoreboard.model.admitted[0] != 1 || u_scoreboard.model.pushed_out[0] != 1 ||
-      u_scoreboard.model.class_packets[0] != 0)
-    tb_fail($sformatf("cycle=%0d the admitted low packet was not the victim", now_cycle()));
+  if (u_scoreboard.model.admitted[0] != 1 || u_scoreboard.model.pushed_out[0] != 0 ||
+      u_scoreboard.model.class_packets[0] != 1 || u_scoreboard.model.stat_fallback != 1)
+    tb_fail($sformatf(
+            "cycle=%0d the full discard did not fall back past the low packet that is not yet a head",
+            now_cycle()
+            ));
 
   // Rounds of held streams released a few cycles apart, either one first
   corner_watch = 1;

@@ -134,5 +134,13 @@ runs it alone on directed cases whose results were worked out by hand:
 fair queueing within one class, arrival order with the MAC always ready,
 earliest due date across classes with a tie, invalid descriptors of every
 reason, full discards with a fallback, a single threshold discard, a flow
-that refills within one bucket and restarts from its previous finish, and the
-meters and loss weight of one interval.
+that refills within one bucket and restarts from its previous finish, a new
+flow that overtakes a backlogged one only `VISIBLE_LATENCY` slots after its
+admission, a class that restarts under an arrival in the same slot, a full
+discard that falls back past a flow that is not yet visible, a pushout that
+leaves such a flow alone in its class, and the meters and loss weight of one
+interval.
+
+A flow that is not yet visible stays in its bucket list in insertion order,
+and the model skips it when it looks for the class head, so it can overtake
+flows that were inserted behind it once it becomes visible.
