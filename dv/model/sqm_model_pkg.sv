@@ -206,6 +206,17 @@ package sqm_model_pkg;
     int unsigned stat_invalid;
     int unsigned stat_high_discards;
     int unsigned stat_low_discards;
+
+    // Slots in which requests meet on one class
+    int unsigned stat_restart_admit;
+    int unsigned stat_empty_admit_discard;
+    int unsigned stat_pushout_restart;
+    int unsigned stat_restart_then_admit;
+    int unsigned stat_pushout_hidden;
+    int unsigned stat_depart_hidden;
+    int restart_class;
+    int pushout_restart_class;
+    longint pushout_restart_slot;
     string error_text;
 
     function new(int unsigned flows, int unsigned cells, int unsigned delay_classes,
@@ -308,6 +319,15 @@ package sqm_model_pkg;
       stat_invalid = 0;
       stat_high_discards = 0;
       stat_low_discards = 0;
+      stat_restart_admit = 0;
+      stat_empty_admit_discard = 0;
+      stat_pushout_restart = 0;
+      stat_restart_then_admit = 0;
+      stat_pushout_hidden = 0;
+      stat_depart_hidden = 0;
+      restart_class = -1;
+      pushout_restart_class = -1;
+      pushout_restart_slot = -1;
       take_snapshot();
       snap_prev  = snap_cur;
       error_text = "";
@@ -519,6 +539,7 @@ package sqm_model_pkg;
 
       // Restart an empty class
       if (class_packets[class_id] == 0) begin
+        restart_class = int'(class_id);
         vtime[class_id] = 0;
         zone_cur[class_id] = 0;
         epoch[class_id] = (epoch[class_id] + 1) & 16'hFFFF;
@@ -653,6 +674,7 @@ package sqm_model_pkg;
       int unsigned disc_credits;
       bit removed;
       bit admitted_now;
+      bit empty_admit;
       int best;
       longint best_key;
       longint key;
@@ -678,6 +700,7 @@ package sqm_model_pkg;
 
       // Step 1: departure by earliest due date
       removed = 0;
+      restart_class = -1;
       if (tx_credits != 0) begin
         best = -1;
         best_key = 0;
@@ -692,6 +715,7 @@ package sqm_model_pkg;
         end
         if (best >= 0) begin
           entry = remove_head(best);
+          if (class_packets[best] != 0 && !has_head(best)) stat_depart_hidden++;
           tx_expected.push_back(entry);
           tx_decided++;
           transmitted[best]++;
@@ -701,6 +725,7 @@ package sqm_model_pkg;
 
       // Step 2: admission or invalid discard
       admitted_now = 0;
+      empty_admit  = 0;
       if (input_queue.size() != 0 && longint'(input_queue[0].cycle) + ENQ_LATENCY <= start) begin
         cand = input_queue[0];
         if (cand.reason != REASON_NONE) begin
@@ -726,6 +751,10 @@ package sqm_model_pkg;
         end else if (occupancy + cells_of(cand.length) <= num_cells) begin
           void'(input_queue.pop_front());
           input_taken++;
+          empty_admit = class_packets[cand.class_id] == 0;
+          if (restart_class == int'(cand.class_id)) stat_restart_admit++;
+          if (pushout_restart_class == int'(cand.class_id) && pushout_restart_slot + 1 == slot)
+            stat_restart_then_admit++;
           admit(cand);
           admitted_now = 1;
         end
@@ -742,6 +771,10 @@ package sqm_model_pkg;
         full_due = occupancy > full_mark;
         threshold_due = !full_due && admitted_now && high_cells > threshold &&
             discard_count + ONE <= loss_weight && priority_has_head(0);
+        if ((full_due || threshold_due) && empty_admit) stat_empty_admit_discard++;
+
+        // A full discard with no class head anywhere runs no pushout
+        if (full_due && !priority_has_head(0) && !priority_has_head(1)) full_due = 0;
         if (full_due || threshold_due) begin
           want_low = threshold_due || (discard_count + ONE <= loss_weight);
           loss_priority = want_low ? 0 : 1;
@@ -754,7 +787,15 @@ package sqm_model_pkg;
           else discard_count -= loss_weight;
           if (fallback) discard_count = clamp(discard_count, loss_weight);
           victim = victim_class(loss_priority);
+          restart_class = -1;
           entry = remove_head(victim);
+          if (restart_class == int'(victim)) begin
+            stat_pushout_restart++;
+            pushout_restart_class = int'(victim);
+            pushout_restart_slot  = slot;
+          end else if (!has_head(victim)) begin
+            stat_pushout_hidden++;
+          end
           entry.reason = full_due ? 3'(REASON_PUSHOUT_FULL) : 3'(REASON_PUSHOUT_THRESHOLD);
           disc_expected.push_back(entry);
           disc_decided++;

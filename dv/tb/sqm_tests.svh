@@ -920,6 +920,6 @@ initial begin
     "lone_flow_rate": test_lone_flow_rate();
     "one_flow_per_bucket": test_one_flow_per_bucket();
     "many_flows_bucket": test_many_flows_bucket();
-    default: tb_fail("unknown test");
+    default: run_sched_test(name);
   endcase
 end

@@ -99,6 +99,13 @@ that the sweep length follows the other parameter. Their runs are in
 | `epoch_wrap` | A flow empties its class, the class restarts 65535 more times until its epoch wraps, and the flow's previous finish is used again, which a hand-computed order checks. |
 | `registers` | Reset values, read-back, every kind of refused write, and the sticky `ERROR` bit. |
 | `unmapped_read` | Reads of unmapped addresses. |
+| `fairness` | 64 flows of class 0 with inverse weights from about 0.75 to 1,250 (ratio 1:1000, with fraction bits), the smallest bucket shift that takes the slowest flow, largest packets from 64 to 9216 bytes, a paced MAC with short stalls. Each flow is kept backlogged and the fairness check runs on every removal. |
+| `fairness_bucket_order` | Flow X at inverse weight 100,000 sets the bucket width, and flows I and J at 1/16384 of that width each fill three buckets with 640-byte packets and three with 64-byte packets, in opposite order. The fairness check runs on every removal. |
+| `rate_pushout` | One 64-byte descriptor offered in every cycle over 16 or 32 flows in every class, the MAC paced at 100 Gb/s. After the buffer has filled behind a held MAC, enqueue transfers, departures and pushouts are counted over 100,000 cycles. |
+| `restart_arrival` | A lone packet of flow A and then a packet of flow B at gaps of 0 to 11 cycles, so that B's admission meets the departure that empties the class, falls one slot before it, or after it. |
+| `empty_class_discard` | The buffer is filled to the full mark with two classes, then one packet is sent into an empty class, so that a full discard falls due in its admission slot. |
+| `pushout_restart` | Flow A alone in class 0 with the buffer at the mark, then one cell over the mark and flow B's first packet at gaps of 0 to 5 cycles before or after it, so that a pushout empties the class just before B arrives or finds B not yet visible. |
+| `lone_flow_pushout` | One flow of 64-byte packets fills the buffer above the mark, then the MAC takes 148.8 Mpps with stalls of 1 to 8 cycles, so that pushouts fall between departures of the flow. It prints removals per slot and how many pushouts fell between two departures in consecutive slots. |
 
 ## Checks
 
@@ -121,6 +128,33 @@ The scoreboard checks, on every cycle:
   while ready is held low;
 - CNT between -max(LW, 1.0) and LW after every slot, in the model, and the
   CNT and LW registers against the model on every read.
+
+## Fairness check
+
+The fairness tests watch the enqueue, transmit and discard ports of the flows
+of one class. Each flow's backlog is the number of its valid descriptors taken
+in and not yet sent or pushed out. For every pair of flows that are both
+backlogged, the check keeps the difference of their normalized service
+(bytes times inverse weight, in 1/256 virtual byte, with a pushout counted as
+service) and its smallest and largest value since their common backlog began.
+On every removal of either flow it checks every interval that ends there:
+
+    |bytes_i * w_i - bytes_j * w_j| <= Lmax_i * w_i + Lmax_j * w_j + 2^K
+
+Lmax is the largest packet of the flow taken in so far and 2^K the bucket
+width of the class. A run fails when any interval breaks the bound, and it
+prints the number of checks, the largest excess over the bound and the pair
+and interval where it occurred.
+
+The ports show a backlog for a descriptor that waits for admission and for an
+entry in the transmit queue, so a flow can run dry inside the block while its
+port count is above zero. The check therefore also ends a flow's backlog when
+the model holds no packet of it, and starts it again at the flow's next
+removal. A flow that becomes backlogged starts its periods at its first
+removal, except at the start of a test, where every flow is filled behind a
+held MAC and all periods start together. The tests keep each flow at a
+backlog target and hold the MAC while a flow runs low, so these restarts are
+rare, and the count is printed.
 
 A watchdog fails a run in which nothing moves for 50000 cycles while work is
 pending. At the end of each test the traffic stops, the block drains, and
