@@ -70,7 +70,8 @@ the case has no test yet.
        restamped from its own removed finish, and finish times keep the 8
        fraction bits of the exact product.
      - Every regression run checks the restamp rule against the model, with
-       weights that have fraction bits. The fairness check is not built.
+       weights that have fraction bits. ``fairness`` checks the bound on every
+       removal of 64 flows spanning 1:1000. It fails because of R13.
    * - R6
      - The per-flow previous finish was dropped. A flow that emptied in a busy
        class and moved to another class was stamped far from the formula.
@@ -137,7 +138,7 @@ the case has no test yet.
      - Not fixed. The suggested fix (two lists per bucket chosen by the finish
        time bit below the bucket index) changes the calendar order and is
        listed as a known issue.
-     - None, the fix is not built.
+     - ``fairness_bucket_order``, which fails as long as the fix is not built.
    * - R14
      - An invalid descriptor was discarded without a discard credit, so the
        discard queue could overflow and leak a handle.

@@ -15,7 +15,10 @@ Design
 * Within a bucket, flows leave in insertion order. This allows close to two
   bucket widths of unfairness where the requirement allows one (review R13).
   Two lists per bucket, chosen by the finish-time bit below the bucket index,
-  are not built.
+  are not built. ``fairness_bucket_order`` and ``fairness`` fail for this
+  reason and are listed in ``dv/tests/cases/known_failures.txt``. In
+  ``fairness_bucket_order`` two flows of equal weight drift apart by 1.65 times
+  the bound (466,944 virtual bytes against 282,624 at the default size).
 * A weight written while a descriptor of the flow waits in the input queue for
   more than eight slots can leave the flow's later restamps on the old weight
   until the walker fetches the flow again. The specification requires the new
@@ -37,8 +40,7 @@ Design
 Verification
 ------------
 
-* The fairness check on every departure, the loss-accuracy grid and the rate
-  measurement with pushout active over 100,000 cycles are not built.
+* The loss-accuracy grid is not built.
 * ``sqm_departure`` has no unit testbench.
 * ``make coverage`` misses 90 % line coverage in ``sqm_head_window.sv``
   (88.9 %) and two cover points of the test plan, a missed insert behind the
