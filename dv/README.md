@@ -99,7 +99,7 @@ that the sweep length follows the other parameter. Their runs are in
 | `epoch_wrap` | A flow empties its class, the class restarts 65535 more times until its epoch wraps, and the flow's previous finish is used again, which a hand-computed order checks. |
 | `registers` | Reset values, read-back, every kind of refused write, and the sticky `ERROR` bit. |
 | `unmapped_read` | Reads of unmapped addresses. |
-| `fairness` | 64 flows of class 0 with inverse weights from about 0.75 to 1,250 (ratio 1:1000, with fraction bits), the smallest bucket shift that takes the slowest flow, largest packets from 64 to 9216 bytes, a paced MAC with short stalls. Each flow is kept backlogged and the fairness check runs on every removal. |
+| `fairness` | 64 flows of class 0 with inverse weights from about 0.75 to 1,250 (ratio 1:1000, with fraction bits), the smallest bucket shift that takes the slowest flow, largest packets from 64 to 9216 bytes, a paced MAC with short stalls. Each flow is kept backlogged and the fairness check runs on every removal. `+packets=N` sets the number of removals. |
 | `fairness_bucket_order` | Flow X at inverse weight 100,000 sets the bucket width, and flows I and J at 1/16384 of that width each fill three buckets with 640-byte packets and three with 64-byte packets, in opposite order. The fairness check runs on every removal. |
 | `rate_pushout` | One 64-byte descriptor offered in every cycle over 16 or 32 flows in every class, the MAC paced at 100 Gb/s. After the buffer has filled behind a held MAC, enqueue transfers, departures and pushouts are counted over 100,000 cycles. |
 | `restart_arrival` | A lone packet of flow A and then a packet of flow B at gaps of 0 to 11 cycles, so that B's admission meets the departure that empties the class, falls one slot before it, or after it. |
