@@ -222,9 +222,13 @@ always @(negedge clk) begin
   end
 end
 
-// Next length of a fed flow; zero when its sequence is used up
+function automatic bit feed_more(int a);
+  return !feed_fixed[a] || feed_sequence[a].size() != 0;
+endfunction
+
+// Take the next length of a fed flow
 function automatic int unsigned feed_length(int a);
-  if (feed_fixed[a]) return (feed_sequence[a].size() != 0) ? feed_sequence[a][0] : 0;
+  if (feed_fixed[a]) return feed_sequence[a].pop_front();
   return feed_min_length[a] + $urandom % (feed_max_length[a] - feed_min_length[a] + 1);
 endfunction
 
@@ -239,16 +243,15 @@ initial begin
     pick = -1;
     need = 0;
     foreach (fair_flows[a]) begin
-      if (feed_target[a] > fair_count[a] && feed_target[a] - fair_count[a] > need && feed_length(
+      if (feed_target[a] > fair_count[a] && feed_target[a] - fair_count[a] > need && feed_more(
               a
-          ) != 0) begin
+          )) begin
         pick = a;
         need = feed_target[a] - fair_count[a];
       end
     end
     if (pick < 0) continue;
     length = feed_length(pick);
-    if (feed_fixed[pick]) void'(feed_sequence[pick].pop_front());
     u_fabric.send_any(fair_flows[pick], length);
   end
 end
@@ -259,7 +262,7 @@ always @(posedge clk) begin
   if (feed_gate && rst_n) begin
     low = 0;
     foreach (fair_flows[a])
-    if (fair_count[a] < feed_low && feed_target[a] != 0 && feed_length(a) != 0) low = 1;
+    if (fair_count[a] < feed_low && feed_target[a] != 0 && feed_more(a)) low = 1;
     u_mac.hold = low;
   end
 end
