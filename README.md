@@ -88,7 +88,7 @@ machine, on the RTL of this repository.
 | Mutants (deliberate one-line faults on copies) | 21 of 30 killed, 1 proved equivalent, 8 open | `make mutants` |
 | Enqueues and departures per cycle, 64-byte packets offered in every cycle, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (148.81 Mpps), 11,247 pushouts, both builds | `make test` (`rate_pushout`) |
 | Removals per slot, one flow of 64-byte packets above the full mark, MAC at 148.8 Mpps with short stalls | 1.0000, about 2,000 pushouts between two departures in 10,000 slots | `make test` (`lone_flow_pushout`) |
-| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000, default build | broken, up to 1.53 times the bound (known issue) | `make test` (`fairness`) |
+| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | broken, up to 1.53 times the bound at the default size and 1.55 at the minimum (known issue) | `make test` (`fairness`) |
 
 The `make long` figure was taken before the reset of the multiplier's valid
 pipe was added. That change only affects the cycles after a reset of one or
