@@ -18,6 +18,7 @@ package sqm_model_pkg;
   localparam int unsigned IN_DEPTH = 8;
   localparam int unsigned INTERVAL_SLOTS = 32768;
   localparam int unsigned LW_LOAD_DELAY = 32;
+  localparam int unsigned VISIBLE_LATENCY = 2;
   localparam int unsigned MAX_CLASSES = 8;
   localparam int unsigned MIN_LENGTH = 64;
   localparam int unsigned MAX_LENGTH = 9216;
@@ -153,6 +154,7 @@ package sqm_model_pkg;
     int flow_head[];
     int flow_tail[];
     int unsigned flow_count[];
+    longint visible_slot[];
 
     // Descriptor pool of buffered packets
     int unsigned desc_handle[];
@@ -204,6 +206,17 @@ package sqm_model_pkg;
     int unsigned stat_invalid;
     int unsigned stat_high_discards;
     int unsigned stat_low_discards;
+
+    // Slots in which requests meet on one class
+    int unsigned stat_restart_admit;
+    int unsigned stat_empty_admit_discard;
+    int unsigned stat_pushout_restart;
+    int unsigned stat_restart_then_admit;
+    int unsigned stat_pushout_hidden;
+    int unsigned stat_depart_hidden;
+    int restart_class;
+    int pushout_restart_class;
+    longint pushout_restart_slot;
     string error_text;
 
     function new(int unsigned flows, int unsigned cells, int unsigned delay_classes,
@@ -228,6 +241,7 @@ package sqm_model_pkg;
       flow_head = new[flows];
       flow_tail = new[flows];
       flow_count = new[flows];
+      visible_slot = new[flows];
       desc_handle = new[cells];
       desc_length = new[cells];
       desc_due = new[cells];
@@ -276,6 +290,7 @@ package sqm_model_pkg;
         flow_head[f] = -1;
         flow_tail[f] = -1;
         flow_count[f] = 0;
+        visible_slot[f] = 0;
       end
       bucket_first.delete();
       bucket_last.delete();
@@ -304,6 +319,15 @@ package sqm_model_pkg;
       stat_invalid = 0;
       stat_high_discards = 0;
       stat_low_discards = 0;
+      stat_restart_admit = 0;
+      stat_empty_admit_discard = 0;
+      stat_pushout_restart = 0;
+      stat_restart_then_admit = 0;
+      stat_pushout_hidden = 0;
+      stat_depart_hidden = 0;
+      restart_class = -1;
+      pushout_restart_class = -1;
+      pushout_restart_slot = -1;
       take_snapshot();
       snap_prev  = snap_cur;
       error_text = "";
@@ -408,44 +432,71 @@ package sqm_model_pkg;
       return index;
     endfunction
 
-    // First non-empty bucket of a class in zone order
-    function int head_key(int unsigned class_id);
+    function bit flow_visible(int flow);
+      return longint'(slot) >= visible_slot[flow];
+    endfunction
+
+    // First visible flow of a class in zone order, with its bucket and the flow ahead of it
+    function int find_head(int unsigned class_id, output int key, output int ahead);
       int base;
-      int key;
+      int flow;
+      bit seen;
+      key   = -1;
+      ahead = -1;
       if (class_packets[class_id] == 0) return -1;
+      seen = 0;
       for (int pass = 0; pass < 2; pass++) begin
         base = int'(class_id * 2 * buckets + ((zone_cur[class_id] ^ pass[0]) ? buckets : 0));
         key  = first_key_from(base);
-        if (key >= 0 && key < base + int'(buckets)) return key;
+        while (key >= 0 && key < base + int'(buckets)) begin
+          seen  = 1;
+          ahead = -1;
+          flow  = bucket_first[key];
+          while (flow >= 0) begin
+            if (flow_visible(flow)) return flow;
+            ahead = flow;
+            flow  = (bucket_last[key] == flow) ? -1 : bucket_link[flow];
+          end
+          key = first_key_from(key + 1);
+        end
       end
-      error_text = $sformatf(
-          "model: class %0d holds %0d packets but its calendar is empty",
-          class_id,
-          class_packets[class_id]
-      );
+      if (!seen)
+        error_text = $sformatf(
+            "model: class %0d holds %0d packets but its calendar is empty",
+            class_id,
+            class_packets[class_id]
+        );
+      key   = -1;
+      ahead = -1;
       return -1;
     endfunction
 
     function int head_flow(int unsigned class_id);
       int key;
-      key = head_key(class_id);
-      if (key < 0) return -1;
-      return bucket_first[key];
+      int ahead;
+      return find_head(class_id, key, ahead);
+    endfunction
+
+    function bit has_head(int unsigned class_id);
+      return head_flow(class_id) >= 0;
     endfunction
 
     // Remove the head packet of a class
     function out_entry_t remove_head(int unsigned class_id);
       out_entry_t entry;
       int key;
+      int ahead;
       int flow;
       int desc;
       longint fin;
       int unsigned cells;
 
-      // Pop the head flow from its bucket
-      key  = head_key(class_id);
-      flow = bucket_first[key];
-      if (bucket_last[key] == flow) begin
+      // Unlink the head flow from its bucket
+      flow = find_head(class_id, key, ahead);
+      if (ahead >= 0) begin
+        bucket_link[ahead] = bucket_link[flow];
+        if (bucket_last[key] == flow) bucket_last[key] = ahead;
+      end else if (bucket_last[key] == flow) begin
         bucket_first.delete(key);
         bucket_last.delete(key);
       end else begin
@@ -488,6 +539,7 @@ package sqm_model_pkg;
 
       // Restart an empty class
       if (class_packets[class_id] == 0) begin
+        restart_class = int'(class_id);
         vtime[class_id] = 0;
         zone_cur[class_id] = 0;
         epoch[class_id] = (epoch[class_id] + 1) & 16'hFFFF;
@@ -545,6 +597,7 @@ package sqm_model_pkg;
         base = prev_finish[flow];
       else base = vtime[class_id];
       finish[flow] = (base + longint'(entry.length) * longint'(entry.weight)) & FIN_MASK;
+      visible_slot[flow] = longint'(slot) + VISIBLE_LATENCY;
       calendar_append(flow, class_id);
     endfunction
 
@@ -601,16 +654,15 @@ package sqm_model_pkg;
         deficit[c] += meter[c];
       end
       for (int c = int'(loss_priority); c < int'(num_classes); c += 2)
-      if (class_packets[c] != 0 && (victim < 0 || deficit[c] > deficit[victim])) victim = c;
+      if (has_head(c) && (victim < 0 || deficit[c] > deficit[victim])) victim = c;
       deficit[victim] -= meter_sum;
       for (int c = int'(loss_priority); c < int'(num_classes); c += 2)
       deficit[c] = clamp(deficit[c], meter_sum);
       return uint_t'(victim);
     endfunction
 
-    function bit priority_holds(int unsigned loss_priority);
-      for (int c = int'(loss_priority); c < int'(num_classes); c += 2)
-      if (class_packets[c] != 0) return 1;
+    function bit priority_has_head(int unsigned loss_priority);
+      for (int c = int'(loss_priority); c < int'(num_classes); c += 2) if (has_head(c)) return 1;
       return 0;
     endfunction
 
@@ -622,6 +674,7 @@ package sqm_model_pkg;
       int unsigned disc_credits;
       bit removed;
       bit admitted_now;
+      bit empty_admit;
       int best;
       longint best_key;
       longint key;
@@ -647,11 +700,12 @@ package sqm_model_pkg;
 
       // Step 1: departure by earliest due date
       removed = 0;
+      restart_class = -1;
       if (tx_credits != 0) begin
         best = -1;
         best_key = 0;
         for (int c = 0; c < int'(num_classes); c++) begin
-          if (class_packets[c] != 0) begin
+          if (has_head(c)) begin
             key = edd_key(c, now);
             if (best < 0 || key < best_key) begin
               best = c;
@@ -661,6 +715,7 @@ package sqm_model_pkg;
         end
         if (best >= 0) begin
           entry = remove_head(best);
+          if (class_packets[best] != 0 && !has_head(best)) stat_depart_hidden++;
           tx_expected.push_back(entry);
           tx_decided++;
           transmitted[best]++;
@@ -670,6 +725,7 @@ package sqm_model_pkg;
 
       // Step 2: admission or invalid discard
       admitted_now = 0;
+      empty_admit  = 0;
       if (input_queue.size() != 0 && longint'(input_queue[0].cycle) + ENQ_LATENCY <= start) begin
         cand = input_queue[0];
         if (cand.reason != REASON_NONE) begin
@@ -695,6 +751,10 @@ package sqm_model_pkg;
         end else if (occupancy + cells_of(cand.length) <= num_cells) begin
           void'(input_queue.pop_front());
           input_taken++;
+          empty_admit = class_packets[cand.class_id] == 0;
+          if (restart_class == int'(cand.class_id)) stat_restart_admit++;
+          if (pushout_restart_class == int'(cand.class_id) && pushout_restart_slot + 1 == slot)
+            stat_restart_then_admit++;
           admit(cand);
           admitted_now = 1;
         end
@@ -710,12 +770,16 @@ package sqm_model_pkg;
         int unsigned victim;
         full_due = occupancy > full_mark;
         threshold_due = !full_due && admitted_now && high_cells > threshold &&
-            discard_count + ONE <= loss_weight && priority_holds(0);
+            discard_count + ONE <= loss_weight && priority_has_head(0);
+        if ((full_due || threshold_due) && empty_admit) stat_empty_admit_discard++;
+
+        // A full discard with no class head anywhere runs no pushout
+        if (full_due && !priority_has_head(0) && !priority_has_head(1)) full_due = 0;
         if (full_due || threshold_due) begin
           want_low = threshold_due || (discard_count + ONE <= loss_weight);
           loss_priority = want_low ? 0 : 1;
           fallback = 0;
-          if (!priority_holds(loss_priority)) begin
+          if (!priority_has_head(loss_priority)) begin
             loss_priority = 1 - loss_priority;
             fallback = 1;
           end
@@ -723,7 +787,15 @@ package sqm_model_pkg;
           else discard_count -= loss_weight;
           if (fallback) discard_count = clamp(discard_count, loss_weight);
           victim = victim_class(loss_priority);
+          restart_class = -1;
           entry = remove_head(victim);
+          if (restart_class == int'(victim)) begin
+            stat_pushout_restart++;
+            pushout_restart_class = int'(victim);
+            pushout_restart_slot  = slot;
+          end else if (!has_head(victim)) begin
+            stat_pushout_hidden++;
+          end
           entry.reason = full_due ? 3'(REASON_PUSHOUT_FULL) : 3'(REASON_PUSHOUT_THRESHOLD);
           disc_expected.push_back(entry);
           disc_decided++;

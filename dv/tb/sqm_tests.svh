@@ -923,6 +923,6 @@ initial begin
     "flow_table_load": test_flow_table_load();
     "flow_table_first_cycle": test_flow_table_first_cycle();
     "loss_ratio": test_loss_ratio();
-    default: tb_fail("unknown test");
+    default: run_sched_test(name);
   endcase
 end

@@ -98,6 +98,10 @@ been run again.
 The mutant figures are the last run of each row. Three rows left the table
 when their lines were removed from `sqm_queue_mem.sv` and `sqm_regs.sv`, and
 the rows of those two files have not been run again since.
+| Mutants (deliberate one-line faults on copies) | 21 of 30 killed, 1 proved equivalent, 8 open | `make mutants` |
+| Enqueues and departures per cycle, 64-byte packets offered in every cycle, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (148.81 Mpps), 11,247 pushouts, both builds | `make test` (`rate_pushout`) |
+| Removals per slot, one flow of 64-byte packets above the full mark, MAC at 148.8 Mpps with short stalls | 1.0000, about 2,000 pushouts between two departures in 10,000 slots | `make test` (`lone_flow_pushout`) |
+| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | broken, up to 1.53 times the bound at the default size and 1.55 at the minimum (known issue) | `make test` (`fairness`) |
 
 The `make long` figure was taken before the reset of the multiplier's valid
 pipe was added. That change only affects the cycles after a reset of one or
@@ -175,6 +179,12 @@ their bound, which holds for the long run only, because the packets that are
 buffered when the window opens are counted when they leave but not as
 offered. The full grid took 89 minutes on two jobs of a
 shared 8-core machine, after 20 minutes of building.
+The rate and fairness figures were taken on the RTL before the visibility
+latency of newly backlogged flows (`VISIBLE_LATENCY`) was built, against the
+model with that constant set to 0.
+
+Not measured yet: the loss-ratio grid and timing of the full-size build
+(`make synth` has not finished a run).
 
 ## Known issues
 
