@@ -14,7 +14,7 @@ module sqm_departure
     input logic i_rst_n,
     input logic i_init_done,
     input logic i_slot_phase,
-    input due_t i_cycle,
+    input due_t i_cycle_next,
 
     // Admission
     input  adm_cand_t                   i_cand,
@@ -29,7 +29,11 @@ module sqm_departure
     input  logic                        i_discard_due,
     input  logic                        i_discard_threshold,
     input  class_id_t                   i_victim_class,
+    output logic      [NUM_CLASSES-1:0] o_head_visible,
+    output cells_t                      o_head_cells          [NUM_CLASSES],
+    output logic                        o_tx_credit,
     output logic                        o_step1_valid,
+    output logic      [NUM_CLASSES-1:0] o_step1_onehot,
     output class_id_t                   o_step1_class,
     output cells_t                      o_step1_cells,
     output logic      [NUM_CLASSES-1:0] o_nonempty_after_step1,
@@ -225,11 +229,14 @@ module sqm_departure
   append_t                            append;
   logic                               head_valid            [NUM_CLASSES];
   window_entry_t                      head                  [NUM_CLASSES];
-  due_t                               head_due              [NUM_CLASSES];
+  logic                               head_valid_next       [NUM_CLASSES];
+  due_t                               head_due_next         [NUM_CLASSES];
+  logic                               key_valid             [NUM_CLASSES];
   logic          [WINDOW_COUNT_W-1:0] window_count          [NUM_CLASSES];
 
   // Phase A decision
   logic                               edd_valid;
+  logic          [   NUM_CLASSES-1:0] edd_onehot;
   class_id_t                          edd_class;
   logic                               depart;
   logic                               pushout;
@@ -386,20 +393,28 @@ module sqm_departure
         .i_append            (append),
         .o_head_valid        (head_valid[c]),
         .o_head              (head[c]),
+        .o_head_valid_next   (head_valid_next[c]),
+        .o_head_due_next     (head_due_next[c]),
         .o_count             (window_count[c])
     );
-    assign head_due[c] = head[c].due;
+    assign o_head_visible[c] = key_valid[c];
+    assign o_head_cells[c]   = length_cells(head[c].length);
   end
 
   // Choose the departure by earliest due date
   sqm_edd #(
       .NUM_CLASSES(NUM_CLASSES)
   ) u_edd (
-      .i_head_valid(head_valid),
-      .i_head_due  (head_due),
-      .i_now       (i_cycle),
-      .o_valid     (edd_valid),
-      .o_class     (edd_class)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_load           (phase_b),
+      .i_head_valid_next(head_valid_next),
+      .i_head_due_next  (head_due_next),
+      .i_now_next       (i_cycle_next),
+      .o_head_valid     (key_valid),
+      .o_valid          (edd_valid),
+      .o_onehot         (edd_onehot),
+      .o_class          (edd_class)
   );
 
   assign depart = phase_a && tx_credit && edd_valid;
@@ -430,8 +445,10 @@ module sqm_departure
     end
   end
 
-  assign o_step1_valid = depart;
-  assign o_step1_class = edd_class;
+  assign o_tx_credit    = tx_credit;
+  assign o_step1_valid  = depart;
+  assign o_step1_onehot = depart ? edd_onehot : '0;
+  assign o_step1_class  = edd_class;
   assign o_step1_cells = length_cells(departing_length);
 
   always_comb begin
@@ -1094,6 +1111,15 @@ module sqm_departure
   );
 
 `ifndef SYNTHESIS
+
+  // Check the registered keys stand for the heads of the decision
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_key_check
+    property p_key_head;
+      @(posedge i_clk) disable iff (!i_rst_n) phase_a |-> (key_valid[c] == head_valid[c]);
+    endproperty
+    a_key_head :
+    assert property (p_key_head);
+  end
 
   // Check every class holding packets shows its head at the start of a slot
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_head_check

@@ -5,46 +5,105 @@ module sqm_edd
 #(
     parameter int unsigned NUM_CLASSES = 8
 ) (
-    input  logic      i_head_valid[NUM_CLASSES],
-    input  due_t      i_head_due  [NUM_CLASSES],
-    input  due_t      i_now,
-    output logic      o_valid,
-    output class_id_t o_class
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Heads that stand in the next decision, loaded in the cycle before it
+    input logic i_load,
+    input logic i_head_valid_next[NUM_CLASSES],
+    input due_t i_head_due_next  [NUM_CLASSES],
+    input due_t i_now_next,
+
+    output logic                        o_head_valid[NUM_CLASSES],
+    output logic                        o_valid,
+    output logic      [NUM_CLASSES-1:0] o_onehot,
+    output class_id_t                   o_class
 );
 
-  localparam logic signed [DUE_W-1:0] LOW_CLAMP = 32'shC000_0000;
-  localparam logic signed [DUE_W-1:0] HIGH_CLAMP = 32'sh3FFF_FFFF;
-
-  key_t key[NUM_CLASSES];
+  logic                   valid_r   [NUM_CLASSES];
+  key_t                   key_r     [NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] beats     [NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] win;
+  logic                   any_valid;
 
   // Clamp the signed distance to the due time
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      logic signed [DUE_W-1:0] distance;
-      distance = $signed(i_head_due[c] - i_now);
-      if (distance < LOW_CLAMP) begin
-        key[c] = KEY_MIN;
-      end else if (distance > HIGH_CLAMP) begin
-        key[c] = KEY_MAX;
-      end else begin
-        key[c] = key_t'(distance);
+  function automatic key_t clamp_key(input due_t distance);
+    key_t key;
+    case (distance[DUE_W-1-:2])
+      2'b01:   key = KEY_MAX;
+      2'b10:   key = KEY_MIN;
+      default: key = key_t'(distance);
+    endcase
+    return key;
+  endfunction
+
+  // Register the key of each head for the next decision
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        valid_r[c] <= 1'b0;
+      end
+    end else if (i_load) begin
+      valid_r <= i_head_valid_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        key_r[c] <= clamp_key(i_head_due_next[c] - i_now_next);
       end
     end
   end
 
-  // Pick the smallest key, ties to the lowest class
+  // Compare every pair once, the lower class winning a tie
   always_comb begin
-    key_t best;
-    o_valid = 1'b0;
-    o_class = '0;
-    best    = KEY_MAX;
+    for (int i = 0; i < NUM_CLASSES; i++) begin
+      beats[i][i] = 1'b1;
+      for (int j = i + 1; j < NUM_CLASSES; j++) begin
+        logic lower_first;
+        lower_first = (key_r[i] <= key_r[j]);
+        beats[i][j] = !valid_r[j] || lower_first;
+        beats[j][i] = !valid_r[i] || !lower_first;
+      end
+    end
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (i_head_valid[c] && (!o_valid || (key[c] < best))) begin
-        o_valid = 1'b1;
-        o_class = class_id_t'(c);
-        best    = key[c];
+      win[c] = valid_r[c] && (&beats[c]);
+    end
+  end
+
+  // Encode the winner
+  always_comb begin
+    o_class = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (win[c]) begin
+        o_class = o_class | class_id_t'(c);
       end
     end
   end
+
+  always_comb begin
+    any_valid = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      any_valid = any_valid || valid_r[c];
+    end
+  end
+
+  assign o_onehot     = win;
+  assign o_valid      = (win != '0);
+  assign o_head_valid = valid_r;
+
+`ifndef SYNTHESIS
+
+  // Check one winner whenever some head stands
+  property p_one_winner;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        win
+    ) && (o_valid == any_valid);
+  endproperty
+  a_one_winner :
+  assert property (p_one_winner);
+
+`endif
 
 endmodule

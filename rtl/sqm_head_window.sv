@@ -60,6 +60,8 @@ module sqm_head_window
 
     output logic                        o_head_valid,
     output window_entry_t               o_head,
+    output logic                        o_head_valid_next,
+    output due_t                        o_head_due_next,
     output logic          [COUNT_W-1:0] o_count
 );
 
@@ -534,9 +536,11 @@ module sqm_head_window
     end
   end
 
-  assign o_head_valid = (state_r.count != '0) && entries_r[0].ready;
-  assign o_head       = entries_r[0];
-  assign o_count      = state_r.count;
+  assign o_head_valid      = (state_r.count != '0) && entries_r[0].ready;
+  assign o_head_valid_next = (state_nxt.count != '0) && entries_nxt[0].ready;
+  assign o_head_due_next   = entries_nxt[0].due;
+  assign o_head            = entries_r[0];
+  assign o_count           = state_r.count;
 
 `ifndef SYNTHESIS
 

@@ -66,6 +66,8 @@ module sqm_top
   logic         [     BOUND_W-1:0] delay_bound               [NUM_CLASSES];
   shift_t                          bucket_shift              [NUM_CLASSES];
   due_t                            cycle;
+  logic                            cycle_write;
+  due_t                            cycle_next;
   logic                            flow_req_valid;
   logic                            flow_req_write;
   logic         [  FLOW_IDX_W-1:0] flow_req_flow;
@@ -251,6 +253,11 @@ module sqm_top
   logic                            vt_walker_valid_seen;
   logic                            vt_prefetch_valid_seen;
   logic                            discard_high_seen;
+  // The admission side takes these when its decisions come from registered compares.
+  logic         [ NUM_CLASSES-1:0] head_visible;
+  cells_t                          head_cells                [NUM_CLASSES];
+  logic                            tx_credit;
+  logic         [ NUM_CLASSES-1:0] step1_onehot;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign virtual_time           = vt_virtual;
@@ -302,6 +309,13 @@ module sqm_top
       .i_class_nonempty  (class_nonempty),
       .i_events          (events)
   );
+
+  // Follow the cycle counter into the next cycle
+  // The EDD keys are formed a cycle before the decision, so a counter write that completes
+  // in that cycle is decoded here from the APB access, as the register unit applies it.
+  assign cycle_write = i_psel && i_penable && i_pwrite && (i_pstrb == 4'hF) &&
+      (i_paddr[APB_ADDR_W-1:2] == ADDR_CYCLE[APB_ADDR_W-1:2]);
+  assign cycle_next = cycle_write ? i_pwdata : cycle + 1'b1;
 
   // Admission
   sqm_admission #(
@@ -545,7 +559,7 @@ module sqm_top
       .i_rst_n                  (i_rst_n),
       .i_init_done              (init_done),
       .i_slot_phase             (slot_phase),
-      .i_cycle                  (cycle),
+      .i_cycle_next             (cycle_next),
       .i_cand                   (cand),
       .i_take                   (take),
       .i_lookup_valid           (lookup_valid),
@@ -558,7 +572,11 @@ module sqm_top
       .i_discard_due            (discard_due),
       .i_discard_threshold      (discard_threshold),
       .i_victim_class           (victim_class),
+      .o_head_visible           (head_visible),
+      .o_head_cells             (head_cells),
+      .o_tx_credit              (tx_credit),
       .o_step1_valid            (step1_valid),
+      .o_step1_onehot           (step1_onehot),
       .o_step1_class            (step1_class),
       .o_step1_cells            (step1_cells),
       .o_nonempty_after_step1   (nonempty_after_step1),
@@ -722,5 +740,20 @@ module sqm_top
   assign o_disc_flow   = disc_desc.flow;
   assign o_disc_class  = disc_desc.class_id;
   assign o_disc_reason = disc_desc.reason;
+
+`ifndef SYNTHESIS
+
+  // Check the decoded counter write against the register unit
+  property p_cycle_next;
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> (cycle == $past(
+        cycle_next
+    ));
+  endproperty
+  a_cycle_next :
+  assert property (p_cycle_next);
+
+`endif
 
 endmodule
