@@ -16,7 +16,6 @@ sqm_edd.sv
 sqm_head_window.sv
 sqm_walker.sv
 sqm_departure_tx.sv
-sqm_departure_weight.sv
 sqm_departure.sv
 sqm_pushout.sv
 sqm_top.sv

@@ -10,20 +10,16 @@ module sqm_departure
     parameter  int unsigned SEARCH_TAG_W      = 8,
     localparam int unsigned BUCKET_W          = $clog2(BUCKETS_PER_ZONE)
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_init_done,
-    input logic i_slot_phase,
-    input due_t i_cycle_next,
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input logic   i_init_done,
+    input logic   i_slot_phase,
+    input due_t   i_cycle_next,
+    input shift_t i_bucket_shift[NUM_CLASSES],
 
     // Admission
     input  adm_cand_t                   i_cand,
     input  logic                        i_take,
-    input  logic                        i_lookup_valid,
-    input  flow_id_t                    i_lookup_flow,
-    input  logic                        i_weight_valid,
-    input  flow_id_t                    i_weight_flow,
-    input  weight_t                     i_weight,
     input  logic                        i_admit,
     input  logic                        i_invalid_discard,
     input  logic                        i_discard_due,
@@ -70,34 +66,13 @@ module sqm_departure
     output class_id_t o_vt_step3_class,
     output finish_t   o_vt_step3_finish,
     output logic      o_vt_step3_empty,
-    output class_id_t o_vt_restamp_class,
-    output finish_t   o_vt_restamp_base,
-    output product_t  o_vt_restamp_product,
-    input  finish_t   i_vt_restamp_finish,
-    input  position_t i_vt_restamp_position,
     output class_id_t o_vt_removed_class,
     input  epoch_t    i_vt_removed_epoch,
-    output logic      o_vt_walker_mul_valid,
-    output length_t   o_vt_walker_mul_length,
-    output weight_t   o_vt_walker_mul_weight,
-    input  logic      i_vt_walker_mul_valid,
-    input  product_t  i_vt_walker_mul_product,
-    output logic      o_vt_prefetch_mul_valid,
-    output length_t   o_vt_prefetch_mul_length,
-    output weight_t   o_vt_prefetch_mul_weight,
-    input  logic      i_vt_prefetch_mul_valid,
-    input  product_t  i_vt_prefetch_mul_product,
-    input  logic      i_vt_zone                [NUM_CLASSES],
-    input  logic      i_vt_zone_after          [NUM_CLASSES],
-    input  logic      i_vt_zone_flip           [NUM_CLASSES],
+    input  logic      i_vt_zone             [NUM_CLASSES],
+    input  logic      i_vt_zone_after       [NUM_CLASSES],
+    input  logic      i_vt_zone_flip        [NUM_CLASSES],
 
     // Queue memory
-    output logic        o_cfg_rd_en,
-    output flow_id_t    o_cfg_rd_flow,
-    // Only the weight is taken from the candidate flow entry.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  flow_cfg_t   i_cfg_rd_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic        o_state_rd_en,
     output flow_id_t    o_state_rd_flow,
     input  flow_state_t i_state_rd_data,
@@ -116,6 +91,9 @@ module sqm_departure
     output logic        o_link_wr_en,
     output desc_id_t    o_link_wr_addr,
     output desc_link_t  o_link_wr_data,
+    output logic        o_wlink_rd_en,
+    output desc_id_t    o_wlink_rd_addr,
+    input  desc_link_t  i_wlink_rd_data,
     output logic        o_free_pop,
     output logic        o_free_push,
     output desc_id_t    o_free_push_desc,
@@ -194,45 +172,72 @@ module sqm_departure
   typedef logic [REL_W-1:0] rel_t;
   typedef logic [CLASS_COUNT_W-1:0] class_count_t;
 
-  // Tag of a product in flight
+  // Next packet on its way to a held entry
   typedef struct packed {
     logic           valid;
-    logic           refresh;
     class_id_t      class_id;
     flow_id_t flow;
     desc_id_t       next_desc;
-    weight_t        weight;
-  } product_tag_t;
+  } next_tag_t;
+
+  // Next packet with the addends of its finish time
+  typedef struct packed {
+    next_tag_t tag;
+    finish_t   base;
+    product_t  addend;
+  } next_step_t;
+
+  // Next packet with its finish time
+  typedef struct packed {
+    next_tag_t tag;
+    finish_t   finish;
+  } next_sum_t;
+
+  // Held head of a flow that an admission extends
+  typedef struct packed {
+    logic           valid;
+    class_id_t      class_id;
+    flow_id_t flow;
+    finish_t        base;
+  } append_step_t;
 
   logic                               phase_a;
   logic                               phase_b;
 
   // Head windows
-  logic                               fetch_req             [NUM_CLASSES];
-  flow_id_t                           fetch_flow            [NUM_CLASSES];
-  position_t                          fetch_position        [NUM_CLASSES];
-  logic                               fetch_valid           [NUM_CLASSES];
-  logic                               search_req            [NUM_CLASSES];
-  position_t                          search_start          [NUM_CLASSES];
-  logic                               search_grant          [NUM_CLASSES];
-  logic                               result_valid          [NUM_CLASSES];
-  logic                               result_accept         [NUM_CLASSES];
-  logic                               first_valid           [NUM_CLASSES];
-  logic                               fill_valid            [NUM_CLASSES];
-  logic                               product_valid         [NUM_CLASSES] [2];
-  product_fill_t                      product_fill          [          2];
-  logic                               remove                [NUM_CLASSES];
-  logic                               restart               [NUM_CLASSES];
-  logic                               insert_valid          [NUM_CLASSES] [2];
-  window_entry_t                      insert_entry          [          2];
-  logic                               append_valid          [NUM_CLASSES];
+  logic                               fetch_req           [NUM_CLASSES];
+  flow_id_t                           fetch_flow          [NUM_CLASSES];
+  position_t                          fetch_position      [NUM_CLASSES];
+  logic                               fetch_valid         [NUM_CLASSES];
+  logic                               search_req          [NUM_CLASSES];
+  position_t                          search_start        [NUM_CLASSES];
+  logic                               search_grant        [NUM_CLASSES];
+  logic                               result_valid        [NUM_CLASSES];
+  logic                               result_accept       [NUM_CLASSES];
+  logic                               first_valid         [NUM_CLASSES];
+  logic                               fill_valid          [NUM_CLASSES];
+  logic                               after_fill_valid    [NUM_CLASSES];
+  after_fill_t                        after_fill;
+  logic                               finish_valid        [NUM_CLASSES];
+  next_finish_t                       finish_write;
+  logic                               place_valid         [NUM_CLASSES] [2];
+  chain_t                             place_write         [          2];
+  finish_t                            chain_finish        [NUM_CLASSES];
+  position_t                          chain_position      [NUM_CLASSES];
+  logic                               append_hit          [NUM_CLASSES];
+  finish_t                            append_base         [NUM_CLASSES];
+  logic                               remove              [NUM_CLASSES];
+  logic                               restart             [NUM_CLASSES];
+  logic                               insert_valid        [NUM_CLASSES] [2];
+  window_entry_t                      insert_entry        [          2];
+  logic                               append_valid        [NUM_CLASSES];
   append_t                            append;
-  logic                               head_valid            [NUM_CLASSES];
-  window_entry_t                      head                  [NUM_CLASSES];
-  logic                               head_valid_next       [NUM_CLASSES];
-  due_t                               head_due_next         [NUM_CLASSES];
-  logic                               key_valid             [NUM_CLASSES];
-  logic          [WINDOW_COUNT_W-1:0] window_count          [NUM_CLASSES];
+  logic                               head_valid          [NUM_CLASSES];
+  window_entry_t                      head                [NUM_CLASSES];
+  logic                               head_valid_next     [NUM_CLASSES];
+  due_t                               head_due_next       [NUM_CLASSES];
+  logic                               key_valid           [NUM_CLASSES];
+  logic          [WINDOW_COUNT_W-1:0] window_count        [NUM_CLASSES];
 
   // Phase A decision
   logic                               edd_valid;
@@ -250,8 +255,8 @@ module sqm_departure
   logic                               prefetch;
   length_t                            departing_length;
   logic                               departing_next;
-  class_count_t                       class_count_r         [NUM_CLASSES];
-  class_count_t                       class_count_nxt       [NUM_CLASSES];
+  class_count_t                       class_count_r       [NUM_CLASSES];
+  class_count_t                       class_count_nxt     [NUM_CLASSES];
 
   logic                               fetch_any;
   flow_id_t                           fetch_next_flow;
@@ -277,23 +282,18 @@ module sqm_departure
   /* verilator lint_off UNUSEDSIGNAL */
   fetch_slot_t                        walker_fill_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  weight_t                            walker_weight_r;
-  weight_t                            fetch_weight;
-  logic                               walker_mul;
-  logic                               refresh_any;
-  class_id_t                          refresh_class;
-  refresh_t                           refresh;
-  logic                               refresh_req           [NUM_CLASSES];
-  refresh_t                           refresh_list          [NUM_CLASSES];
-  logic                               refresh_valid         [NUM_CLASSES];
-  weight_t                            cand_weight_r;
-  weight_t                            cand_product_weight_r;
-  logic                               update_valid;
-  flow_id_t                           update_flow;
-  weight_t                            update_weight;
+  finish_t                            walker_finish_r;
+  next_step_t                         walker_step_r;
+  next_sum_t                          walker_sum_r;
+  append_step_t                       append_step_r;
+  next_sum_t                          append_sum_r;
+  next_tag_t                          after_tag_r;
+  logic                               after_read;
+  finish_t                            walker_sum;
+  logic                               append_hit_cand;
+  finish_t                            append_base_cand;
   logic                               tx_credit;
   out_desc_t                          tx_entry;
-  logic                               weight_pop;
   logic                               first_r;
   class_id_t                          first_class_r;
   position_t                          first_position_r;
@@ -312,7 +312,7 @@ module sqm_departure
   logic                               removed;
   logic                               merge_admitted;
   logic                               continues;
-  product_t                           restamp_product;
+  logic                               append_merged;
   logic                               class_empty;
   class_count_t                       removal_count;
   class_count_t                       removal_count_r;
@@ -322,7 +322,7 @@ module sqm_departure
   window_entry_t                      stamp_entry;
   insert_t                            restamp_insert;
   insert_t                            stamp_insert;
-  insert_t                            ins                   [          2];
+  insert_t                            ins                 [          2];
   logic                               removed_empties;
 
   logic                               idle_write_r;
@@ -330,8 +330,6 @@ module sqm_departure
   flow_state_t                        idle_state_r;
   logic                               invalidate_r;
   desc_id_t                           invalidate_desc_r;
-  product_tag_t                       walker_tag_r          [          2];
-  product_tag_t                       prefetch_tag_r        [          2];
 
   position_t                          result_position;
   fetch_t                             walker_fetch;
@@ -352,50 +350,54 @@ module sqm_departure
         .DEPTH           (HEAD_WINDOW_DEPTH),
         .BUCKETS_PER_ZONE(BUCKETS_PER_ZONE)
     ) u_window (
-        .i_clk               (i_clk),
-        .i_rst_n             (i_rst_n),
-        .i_phase_a           (phase_a),
-        .i_phase_b           (phase_b),
-        .i_zone              (i_vt_zone[c]),
-        .i_zone_after        (i_vt_zone_after[c]),
-        .i_zone_flip         (i_vt_zone_flip[c]),
-        .o_fetch_req         (fetch_req[c]),
-        .o_fetch_flow        (fetch_flow[c]),
-        .o_fetch_position    (fetch_position[c]),
-        .i_fetch_valid       (fetch_valid[c]),
-        .i_fetch             (walker_fetch),
-        .o_search_req        (search_req[c]),
-        .o_search_start      (search_start[c]),
-        .i_search_grant      (search_grant[c]),
-        .i_result_valid      (result_valid[c]),
-        .i_result_found      (i_result_found),
-        .i_result_position   (result_position),
-        .o_result_accept     (result_accept[c]),
-        .i_first_valid       (first_valid[c]),
-        .i_first_flow        (first_flow),
-        .i_weight_valid      (update_valid),
-        .i_weight_flow       (update_flow),
-        .i_weight            (update_weight),
-        .i_refresh_valid     (refresh_valid[c]),
-        .i_refresh_fill      (product_fill[0]),
-        .o_refresh_req       (refresh_req[c]),
-        .o_refresh           (refresh_list[c]),
-        .i_fill_valid        (fill_valid[c]),
-        .i_fill              (walker_fill),
-        .i_product_fill_valid(product_valid[c]),
-        .i_product_fill      (product_fill),
-        .i_remove            (remove[c]),
-        .i_restart           (restart[c]),
-        .i_flows             (class_count_nxt[c]),
-        .i_insert_valid      (insert_valid[c]),
-        .i_insert            (insert_entry),
-        .i_append_valid      (append_valid[c]),
-        .i_append            (append),
-        .o_head_valid        (head_valid[c]),
-        .o_head              (head[c]),
-        .o_head_valid_next   (head_valid_next[c]),
-        .o_head_due_next     (head_due_next[c]),
-        .o_count             (window_count[c])
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_phase_a         (phase_a),
+        .i_phase_b         (phase_b),
+        .i_zone            (i_vt_zone[c]),
+        .i_zone_after      (i_vt_zone_after[c]),
+        .i_zone_flip       (i_vt_zone_flip[c]),
+        .o_fetch_req       (fetch_req[c]),
+        .o_fetch_flow      (fetch_flow[c]),
+        .o_fetch_position  (fetch_position[c]),
+        .i_fetch_valid     (fetch_valid[c]),
+        .i_fetch           (walker_fetch),
+        .o_search_req      (search_req[c]),
+        .o_search_start    (search_start[c]),
+        .i_search_grant    (search_grant[c]),
+        .i_result_valid    (result_valid[c]),
+        .i_result_found    (i_result_found),
+        .i_result_position (result_position),
+        .o_result_accept   (result_accept[c]),
+        .i_first_valid     (first_valid[c]),
+        .i_first_flow      (first_flow),
+        .i_fill_valid      (fill_valid[c]),
+        .i_fill            (walker_fill),
+        .i_after_fill_valid(after_fill_valid[c]),
+        .i_after_fill      (after_fill),
+        .i_finish_valid    (finish_valid[c]),
+        .i_finish          (finish_write),
+        .i_place_valid     (place_valid[c]),
+        .i_place           (place_write),
+        .i_bucket_shift    (i_bucket_shift[c]),
+        .i_cand_flow       (i_cand.flow),
+        .i_cand_product    (i_cand.product),
+        .o_chain_finish    (chain_finish[c]),
+        .o_chain_position  (chain_position[c]),
+        .o_append_hit      (append_hit[c]),
+        .o_append_base     (append_base[c]),
+        .i_remove          (remove[c]),
+        .i_restart         (restart[c]),
+        .i_flows           (class_count_nxt[c]),
+        .i_insert_valid    (insert_valid[c]),
+        .i_insert          (insert_entry),
+        .i_append_valid    (append_valid[c]),
+        .i_append          (append),
+        .o_head_valid      (head_valid[c]),
+        .o_head            (head[c]),
+        .o_head_valid_next (head_valid_next[c]),
+        .o_head_due_next   (head_due_next[c]),
+        .o_count           (window_count[c])
     );
     assign o_head_visible[c] = key_valid[c];
     assign o_head_cells[c]   = length_cells(head[c].length);
@@ -567,8 +569,6 @@ module sqm_departure
   assign prefetch            = removal && removal_head_valid && removal_head.next_valid;
   assign o_state_rd_en       = phase_a && i_cand.valid;
   assign o_state_rd_flow     = i_cand.flow;
-  assign o_cfg_rd_en         = fetch_any;
-  assign o_cfg_rd_flow       = fetch_next_flow;
   assign o_tq_rd_en          = fetch_any;
   assign o_tq_rd_flow        = fetch_next_flow;
   assign o_tql_rd_en         = fetch_any;
@@ -581,8 +581,10 @@ module sqm_departure
   assign o_first_rd_position = result_position;
   assign o_desc_rd_en        = prefetch || (phase_b && fetch_r.valid);
   assign o_desc_rd_addr      = phase_b ? i_tq_rd_data.head : removal_head.next_desc;
-  assign o_link_rd_en        = o_desc_rd_en;
-  assign o_link_rd_addr      = o_desc_rd_addr;
+  assign o_link_rd_en        = (prefetch && removal_head.after_valid) || (phase_b && fetch_r.valid);
+  assign o_link_rd_addr      = phase_b ? i_tq_rd_data.head : removal_head.after_desc;
+  assign o_wlink_rd_en       = after_read;
+  assign o_wlink_rd_addr     = i_link_rd_data.next;
   assign o_last_rd_en        = phase_b && restamp_insert.valid;
   assign o_last_rd_class     = restamp_insert.class_id;
   assign o_last_rd_position  = restamp_insert.position;
@@ -634,19 +636,10 @@ module sqm_departure
   assign merge_admitted = pushout_r && appended && same_flow;
   assign continues = victim.next_valid || merge_admitted;
 
-  // Product of the next packet, possibly still in the multiplier
-  always_comb begin
-    restamp_product = victim.next_product;
-    if (!victim.next_valid) begin
-      restamp_product = cand_r.product;
-    end else if (!victim.next_product_ready) begin
-      restamp_product = i_vt_prefetch_mul_product;
-    end
-  end
-
-  assign o_vt_restamp_class   = removal_class_r;
-  assign o_vt_restamp_base    = victim.finish;
-  assign o_vt_restamp_product = restamp_product;
+  // An append right behind the removed head joins the restamp, because the head's finisher
+  // already added its product to the restamped finish time.
+  assign append_merged = appended && same_flow && (depart_r || pushout_r) &&
+      (!victim.next_valid || !victim.after_valid);
 
   // Class empties after its removal
   always_comb begin
@@ -693,7 +686,7 @@ module sqm_departure
   always_comb begin
     o_link_wr_en   = phase_b && appended;
     o_link_wr_addr = flow_state.tail;
-    o_link_wr_data = '{valid: 1'b1, next: alloc_desc, length: cand_r.length};
+    o_link_wr_data = '{valid: 1'b1, next: alloc_desc, product: cand_r.product};
     if (phase_a && invalidate_r) begin
       o_link_wr_en   = 1'b1;
       o_link_wr_addr = invalidate_desc_r;
@@ -742,31 +735,45 @@ module sqm_departure
     end
   end
 
-  // Restamp of the removed flow
+  // Restamp of the removed flow from the finish times formed ahead
   always_comb begin
-    restamp_entry          = '0;
-    restamp_entry.flow     = victim.flow;
-    restamp_entry.position = i_vt_restamp_position;
-    restamp_entry.finish   = i_vt_restamp_finish;
-    restamp_entry.weight   = victim.weight;
-    restamp_entry.ready    = 1'b1;
+    finish_t   next_finish;
+    position_t next_position;
+    next_finish   = '0;
+    next_position = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (removal_class_r == class_id_t'(c)) begin
+        next_finish   = chain_finish[c];
+        next_position = chain_position[c];
+      end
+    end
+    restamp_entry       = '0;
+    restamp_entry.flow  = victim.flow;
+    restamp_entry.ready = 1'b1;
     if (victim.next_valid) begin
-      restamp_entry.head_desc   = victim.next_desc;
-      restamp_entry.length      = victim.next_length;
-      restamp_entry.handle      = i_desc_rd_data.handle;
-      restamp_entry.due         = i_desc_rd_data.due;
-      restamp_entry.next_valid  = i_link_rd_data.valid;
-      restamp_entry.next_desc   = i_link_rd_data.next;
-      restamp_entry.next_length = i_link_rd_data.length;
-      if (merge_admitted && !i_link_rd_data.valid) begin
-        restamp_entry.next_valid         = 1'b1;
-        restamp_entry.next_desc          = alloc_desc;
-        restamp_entry.next_length        = cand_r.length;
-        restamp_entry.next_product       = cand_r.product;
-        restamp_entry.next_product_ready = 1'b1;
-        restamp_entry.product_stale      = (cand_product_weight_r != victim.weight);
+      restamp_entry.position      = victim.next_position;
+      restamp_entry.finish        = victim.next_finish;
+      restamp_entry.head_desc     = victim.next_desc;
+      restamp_entry.handle        = i_desc_rd_data.handle;
+      restamp_entry.length        = i_desc_rd_data.length;
+      restamp_entry.due           = i_desc_rd_data.due;
+      restamp_entry.next_valid    = victim.after_valid || append_merged;
+      restamp_entry.next_desc     = victim.after_valid ? victim.after_desc : alloc_desc;
+      restamp_entry.next_product  = victim.after_valid ? victim.after_product : cand_r.product;
+      restamp_entry.next_finished = 1'b1;
+      restamp_entry.next_finish   = next_finish;
+      restamp_entry.next_placed   = 1'b1;
+      restamp_entry.next_position = next_position;
+      if (victim.after_valid) begin
+        restamp_entry.after_valid   = i_link_rd_data.valid;
+        restamp_entry.after_desc    = i_link_rd_data.next;
+        restamp_entry.after_product = i_link_rd_data.product;
       end
     end else begin
+      // The pushed-out head leaves the packet appended in this slot, whose bucket is found
+      // here from the finish time formed in the decision cycle.
+      restamp_entry.position  = next_position;
+      restamp_entry.finish    = next_finish;
       restamp_entry.head_desc = alloc_desc;
       restamp_entry.length    = cand_r.length;
       restamp_entry.handle    = cand_r.handle;
@@ -778,11 +785,10 @@ module sqm_departure
           valid: removed && continues,
           restamp: 1'b1,
           class_id: removal_class_r,
-          position: i_vt_restamp_position,
+          position: restamp_entry.position,
           flow : victim.flow,
-          finish: i_vt_restamp_finish,
+          finish: restamp_entry.finish,
           head_desc: restamp_entry.head_desc,
-          weight: victim.weight,
           empty: 1'b0
       };
 
@@ -792,7 +798,6 @@ module sqm_departure
     stamp_entry.flow      = cand_r.flow;
     stamp_entry.position  = i_vt_stamp_position;
     stamp_entry.finish    = i_vt_stamp_finish;
-    stamp_entry.weight    = cand_weight_r;
     stamp_entry.ready     = 1'b1;
     stamp_entry.head_desc = alloc_desc;
     stamp_entry.handle    = cand_r.handle;
@@ -808,7 +813,6 @@ module sqm_departure
           flow : cand_r.flow,
           finish: i_vt_stamp_finish,
           head_desc: alloc_desc,
-          weight: cand_weight_r,
           empty: 1'b0
       };
 
@@ -862,7 +866,6 @@ module sqm_departure
       .o_last_wr_position (o_last_wr_position),
       .o_last_wr_data     (o_last_wr_data),
       .i_fetch            (fetch_r),
-      .i_fetch_weight     (fetch_weight),
       .i_tq_rd_data       (i_tq_rd_data),
       .i_tql_rd_data      (i_tql_rd_data),
       .o_fetch            (walker_fetch),
@@ -871,31 +874,6 @@ module sqm_departure
       .i_first_rd_data    (i_first_rd_data),
       .o_first_flow       (first_flow)
   );
-
-  // Weights of queued descriptors and weight writes
-  sqm_departure_weight u_weight (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_phase_a            (phase_a),
-      .i_phase_b            (phase_b),
-      .i_weight_valid       (i_weight_valid),
-      .i_weight_flow        (i_weight_flow),
-      .i_weight             (i_weight),
-      .i_lookup_valid       (i_lookup_valid),
-      .i_lookup_flow        (i_lookup_flow),
-      .i_lookup_weight      (i_cfg_rd_data.weight),
-      .i_take               (weight_pop),
-      .i_cand_flow          (i_cand.flow),
-      .o_cand_weight        (cand_weight_r),
-      .o_cand_product_weight(cand_product_weight_r),
-      .o_update_valid       (update_valid),
-      .o_update_flow        (update_flow),
-      .o_update_weight      (update_weight)
-  );
-
-  assign weight_pop = phase_a && i_take && (i_cand.reason != REASON_UNKNOWN_FLOW);
-  assign fetch_weight = (update_valid && (update_flow == fetch_r.flow)) ? update_weight :
-      i_cfg_rd_data.weight;
 
   // Deliver the fetch and the found bucket to their class
   always_comb begin
@@ -918,7 +896,7 @@ module sqm_departure
 
   always_ff @(posedge i_clk) begin
     if (phase_b) begin
-      walker_weight_r <= fetch_weight;
+      walker_finish_r <= i_tq_rd_data.finish;
     end
   end
 
@@ -930,90 +908,135 @@ module sqm_departure
     end
   end
 
-  // Walker products in phase A, products for new weights in phase B
-  assign walker_mul = phase_a && walker_fill_r.valid && i_link_rd_data.valid;
-  assign o_vt_walker_mul_valid = walker_mul || refresh_any;
-  assign o_vt_walker_mul_length = phase_a ? i_link_rd_data.length : refresh.length;
-  assign o_vt_walker_mul_weight = phase_a ? walker_weight_r : refresh.weight;
+  // Read the packet after the next one of a fetched entry
+  assign after_read = phase_a && walker_fill_r.valid && i_link_rd_data.valid;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      after_tag_r <= '0;
+    end else begin
+      after_tag_r <= '{
+          valid: after_read,
+          class_id: walker_fill_r.class_id,
+          flow : walker_fill_r.flow,
+          next_desc: i_link_rd_data.next
+      };
+    end
+  end
+
+  assign after_fill = '{
+          flow : after_tag_r.flow,
+          next_desc: after_tag_r.next_desc,
+          after: i_wlink_rd_data
+      };
+
+  // Form the next finish time of a fetched entry: add in phase B, bucket in phase A
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walker_step_r.tag <= '0;
+      walker_sum_r.tag  <= '0;
+    end else begin
+      walker_step_r.tag <= '{
+          valid: after_read,
+          class_id: walker_fill_r.class_id,
+          flow : walker_fill_r.flow,
+          next_desc: i_link_rd_data.next
+      };
+      walker_sum_r.tag <= walker_step_r.tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    walker_step_r.base   <= walker_finish_r;
+    walker_step_r.addend <= i_link_rd_data.product;
+    walker_sum_r.finish  <= walker_sum;
+  end
+
+  assign walker_sum = walker_step_r.base + FIN_W'(walker_step_r.addend);
+  assign finish_write = '{
+          flow : walker_step_r.tag.flow,
+          next_desc: walker_step_r.tag.next_desc,
+          finish: walker_sum
+      };
+
+  // Form the next finish time of an append to a held head: add in phase B, bucket in phase A
   always_comb begin
-    refresh_any   = 1'b0;
-    refresh_class = '0;
-    refresh       = '0;
-    for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
-      if (phase_b && refresh_req[c]) begin
-        refresh_any   = 1'b1;
-        refresh_class = class_id_t'(c);
-        refresh       = refresh_list[c];
+    append_hit_cand  = 1'b0;
+    append_base_cand = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (i_cand.class_id == class_id_t'(c)) begin
+        append_hit_cand  = i_cand.valid && append_hit[c];
+        append_base_cand = append_base[c];
       end
     end
   end
 
-  assign o_vt_prefetch_mul_valid  = restamp_insert.valid && victim.next_valid && i_link_rd_data.valid;
-  assign o_vt_prefetch_mul_length = i_link_rd_data.length;
-  assign o_vt_prefetch_mul_weight = victim.weight;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walker_tag_r[0]   <= '0;
-      walker_tag_r[1]   <= '0;
-      prefetch_tag_r[0] <= '0;
-      prefetch_tag_r[1] <= '0;
-    end else begin
-      walker_tag_r[0] <= '{
-          valid: o_vt_walker_mul_valid,
-          refresh: refresh_any,
-          class_id: refresh_any ? refresh_class : walker_fill_r.class_id,
-          flow : refresh_any ? refresh.flow : walker_fill_r.flow,
-          next_desc: refresh_any ? refresh.next_desc : i_link_rd_data.next,
-          weight: o_vt_walker_mul_weight
+      append_step_r.valid <= 1'b0;
+      append_sum_r.tag    <= '0;
+    end else if (phase_a) begin
+      append_step_r.valid <= append_hit_cand;
+      append_sum_r.tag.valid <= 1'b0;
+    end else if (phase_b) begin
+      append_sum_r.tag <= '{
+          valid: append_step_r.valid && appended && !(same_flow && (depart_r || pushout_r)),
+          class_id: append_step_r.class_id,
+          flow : append_step_r.flow,
+          next_desc: alloc_desc
       };
-      walker_tag_r[1] <= walker_tag_r[0];
-      prefetch_tag_r[0] <= '{
-          valid: o_vt_prefetch_mul_valid,
-          refresh: 1'b0,
-          class_id: removal_class_r,
-          flow : victim.flow,
-          next_desc: i_link_rd_data.next,
-          weight: victim.weight
-      };
-      prefetch_tag_r[1] <= prefetch_tag_r[0];
     end
   end
 
-  assign product_fill[0] = '{
-          flow : walker_tag_r[1].flow,
-          next_desc: walker_tag_r[1].next_desc,
-          weight: walker_tag_r[1].weight,
-          product: i_vt_walker_mul_product
-      };
-  assign product_fill[1] = '{
-          flow : prefetch_tag_r[1].flow,
-          next_desc: prefetch_tag_r[1].next_desc,
-          weight: prefetch_tag_r[1].weight,
-          product: i_vt_prefetch_mul_product
-      };
+  always_ff @(posedge i_clk) begin
+    if (phase_a) begin
+      append_step_r.class_id <= i_cand.class_id;
+      append_step_r.flow     <= i_cand.flow;
+      append_step_r.base     <= append_base_cand;
+    end
+    if (phase_b) begin
+      append_sum_r.finish <= append_step_r.base + FIN_W'(cand_r.product);
+    end
+  end
 
+  // Place the walker sum and the append sum in their class
   always_comb begin
+    shift_t walker_shift;
+    shift_t append_shift;
+    walker_shift = '0;
+    append_shift = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      product_valid[c][0] = i_vt_walker_mul_valid && walker_tag_r[1].valid &&
-          !walker_tag_r[1].refresh && (walker_tag_r[1].class_id == class_id_t'(c));
-      refresh_valid[c] = i_vt_walker_mul_valid && walker_tag_r[1].valid &&
-          walker_tag_r[1].refresh && (walker_tag_r[1].class_id == class_id_t'(c));
-      product_valid[c][1] = i_vt_prefetch_mul_valid && prefetch_tag_r[1].valid &&
-          (prefetch_tag_r[1].class_id == class_id_t'(c));
+      if (walker_sum_r.tag.class_id == class_id_t'(c)) begin
+        walker_shift = i_bucket_shift[c];
+      end
+      if (append_sum_r.tag.class_id == class_id_t'(c)) begin
+        append_shift = i_bucket_shift[c];
+      end
+    end
+    place_write[0] = '{
+        flow : walker_sum_r.tag.flow,
+        next_desc: walker_sum_r.tag.next_desc,
+        finish: walker_sum_r.finish,
+        position: position_of(walker_sum_r.finish, walker_shift, BUCKET_W)
+    };
+    place_write[1] = '{
+        flow : append_sum_r.tag.flow,
+        next_desc: append_sum_r.tag.next_desc,
+        finish: append_sum_r.finish,
+        position: position_of(append_sum_r.finish, append_shift, BUCKET_W)
+    };
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      after_fill_valid[c] = after_tag_r.valid && (after_tag_r.class_id == class_id_t'(c));
+      finish_valid[c] = walker_step_r.tag.valid && (walker_step_r.tag.class_id == class_id_t'(c));
+      place_valid[c][0] = walker_sum_r.tag.valid && (walker_sum_r.tag.class_id == class_id_t'(c));
+      place_valid[c][1] = phase_a && append_sum_r.tag.valid &&
+          (append_sum_r.tag.class_id == class_id_t'(c));
     end
   end
 
   // Apply the slot to the windows
   always_comb begin
-    append = '{
-        flow : cand_r.flow,
-        desc: alloc_desc,
-        length: cand_r.length,
-        weight: cand_product_weight_r,
-        product: cand_r.product
-    };
+    append = '{flow : cand_r.flow, desc: alloc_desc, product: cand_r.product};
     for (int c = 0; c < NUM_CLASSES; c++) begin
       remove[c] = removed && (removal_class_r == class_id_t'(c));
       restart[c] = phase_b && (o_vt_step1_valid || o_vt_step3_valid) && class_empty &&
@@ -1021,7 +1044,7 @@ module sqm_departure
       for (int n = 0; n < 2; n++) begin
         insert_valid[c][n] = phase_b && ins[n].valid && (ins[n].class_id == class_id_t'(c));
       end
-      append_valid[c] = phase_b && appended && !merge_admitted &&
+      append_valid[c] = phase_b && appended && !append_merged &&
           (cand_r.class_id == class_id_t'(c));
     end
   end
@@ -1133,7 +1156,7 @@ module sqm_departure
   // Check each table port against its slot budget of two reads and two writes
   property p_walker_reads_in_phase_a;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (o_tq_rd_en || o_tql_rd_en || o_first_rd_en || o_cfg_rd_en || o_state_rd_en) |-> phase_a;
+    (o_tq_rd_en || o_tql_rd_en || o_first_rd_en || o_state_rd_en) |-> phase_a;
   endproperty
   a_walker_reads_in_phase_a :
   assert property (p_walker_reads_in_phase_a);
@@ -1146,7 +1169,9 @@ module sqm_departure
 
   property p_desc_reads;
     @(posedge i_clk) disable iff (!i_rst_n)
-    o_desc_rd_en |-> ((phase_a && prefetch) || (phase_b && fetch_r.valid));
+    (!o_desc_rd_en || (phase_a && prefetch) || (phase_b && fetch_r.valid)) &&
+      (!o_link_rd_en || (phase_a && prefetch) || (phase_b && fetch_r.valid)) &&
+      (!o_wlink_rd_en || phase_a);
   endproperty
   a_desc_reads :
   assert property (p_desc_reads);
@@ -1176,15 +1201,19 @@ module sqm_departure
   a_removal_head :
   assert property (p_removal_head);
 
-  // Check the product of a restamp is ready
-  property p_restamp_product;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (restamp_insert.valid && victim.next_valid && !victim.next_product_ready) |->
-      (prefetch_tag_r[1].valid && (prefetch_tag_r[1].flow == victim.flow) &&
-       (prefetch_tag_r[1].next_desc == victim.next_desc));
+  // Check the next packet of a removed head has its finish time and bucket
+  property p_restamp_ready;
+    @(posedge i_clk) disable iff (!i_rst_n) (removed && victim.next_valid) |-> victim.next_placed;
   endproperty
-  a_restamp_product :
-  assert property (p_restamp_product);
+  a_restamp_ready :
+  assert property (p_restamp_ready);
+
+  // Check the admission takes a candidate only to admit or discard it
+  property p_take;
+    @(posedge i_clk) disable iff (!i_rst_n) i_take == (i_admit || i_invalid_discard);
+  endproperty
+  a_take :
+  assert property (p_take);
 
   // Check a reused descriptor comes from the removal of the same slot
   property p_reuse;

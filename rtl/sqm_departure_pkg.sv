@@ -27,11 +27,11 @@ package sqm_departure_pkg;
     due_t    due;
   } desc_t;
 
-  // Descriptor link table word
+  // Descriptor link table word, with the product of the next packet
   typedef struct packed {
     logic     valid;
     desc_id_t next;
-    length_t  length;
+    product_t product;
   } desc_link_t;
 
   // Timing queue entry table word
@@ -51,7 +51,6 @@ package sqm_departure_pkg;
     flow_id_t flow;
     position_t      position;
     finish_t        finish;
-    weight_t        weight;
     flow_id_t       link;
     logic           is_last;
     logic           ready;
@@ -61,10 +60,14 @@ package sqm_departure_pkg;
     due_t           due;
     logic           next_valid;
     desc_id_t       next_desc;
-    length_t        next_length;
-    logic           next_product_ready;
-    logic           product_stale;
     product_t       next_product;
+    logic           next_finished;
+    finish_t        next_finish;
+    logic           next_placed;
+    position_t      next_position;
+    logic           after_valid;
+    desc_id_t       after_desc;
+    product_t       after_product;
   } window_entry_t;
 
   // Descriptor data arriving for a fetched entry
@@ -74,21 +77,27 @@ package sqm_departure_pkg;
     desc_link_t     next;
   } fill_t;
 
-  // Product of a next packet arriving for a held entry
+  // Packet after the next one, read for a fetched entry
   typedef struct packed {
     flow_id_t flow;
     desc_id_t next_desc;
-    weight_t weight;
-    product_t product;
-  } product_fill_t;
+    desc_link_t after;
+  } after_fill_t;
 
-  // Next packet whose product needs the current weight
+  // Finish time of a next packet computed ahead
   typedef struct packed {
     flow_id_t flow;
     desc_id_t next_desc;
-    length_t length;
-    weight_t weight;
-  } refresh_t;
+    finish_t finish;
+  } next_finish_t;
+
+  // Finish time and position of a next packet computed ahead
+  typedef struct packed {
+    flow_id_t flow;
+    desc_id_t next_desc;
+    finish_t finish;
+    position_t position;
+  } chain_t;
 
   // Walker fetch in flight
   typedef struct packed {
@@ -103,7 +112,6 @@ package sqm_departure_pkg;
     flow_id_t flow;
     position_t      position;
     finish_t        finish;
-    weight_t        weight;
     desc_id_t       head_desc;
     flow_id_t       link;
     logic           is_last;
@@ -113,8 +121,6 @@ package sqm_departure_pkg;
   typedef struct packed {
     flow_id_t flow;
     desc_id_t desc;
-    length_t length;
-    weight_t weight;
     product_t product;
   } append_t;
 
@@ -127,7 +133,6 @@ package sqm_departure_pkg;
     flow_id_t flow;
     finish_t        finish;
     desc_id_t       head_desc;
-    weight_t        weight;
     logic           empty;
   } insert_t;
 
@@ -137,5 +142,17 @@ package sqm_departure_pkg;
     SCAN_PENDING = 2'd1,
     SCAN_FLIGHT  = 2'd2
   } scan_state_e;
+
+  // Bucket and zone of a finish time
+  function automatic position_t position_of(input finish_t finish, input shift_t shift,
+                                            input int unsigned bucket_w);
+    logic      [FIN_W:0] shifted;
+    position_t           position;
+    shifted         = {1'b0, finish} >> shift;
+    position        = '0;
+    position.bucket = bucket_t'(shifted[BUCKET_MAX_W-1:0] & bucket_t'((1 << bucket_w) - 1));
+    position.zone   = shifted[bucket_w];
+    return position;
+  endfunction
 
 endpackage

@@ -36,18 +36,26 @@ module sqm_head_window
     input  logic      i_first_valid,
     input  flow_id_t  i_first_flow,
 
-    // Descriptor data of held entries
-    input  logic          i_weight_valid,
-    input  flow_id_t      i_weight_flow,
-    input  weight_t       i_weight,
-    input  logic          i_refresh_valid,
-    input  product_fill_t i_refresh_fill,
-    output logic          o_refresh_req,
-    output refresh_t      o_refresh,
-    input  logic          i_fill_valid,
-    input  fill_t         i_fill,
-    input  logic          i_product_fill_valid[2],
-    input  product_fill_t i_product_fill      [2],
+    // Descriptor data and finish times of held entries
+    input logic         i_fill_valid,
+    input fill_t        i_fill,
+    input logic         i_after_fill_valid,
+    input after_fill_t  i_after_fill,
+    input logic         i_finish_valid,
+    input next_finish_t i_finish,
+    input logic         i_place_valid     [2],
+    input chain_t       i_place           [2],
+
+    // Next finish time of the head, formed ahead of its removal
+    input  shift_t    i_bucket_shift,
+    input  flow_id_t  i_cand_flow,
+    input  product_t  i_cand_product,
+    output finish_t   o_chain_finish,
+    output position_t o_chain_position,
+
+    // Entry that an append extends, for the append finish time
+    output logic    o_append_hit,
+    output finish_t o_append_base,
 
     // Slot updates in phase B
     input logic                     i_remove,
@@ -94,6 +102,8 @@ module sqm_head_window
   window_entry_t entries_nxt         [DEPTH];
   frontier_t     state_r;
   frontier_t     state_nxt;
+  finish_t       chain_sum;
+  finish_t       chain_finish_r;
   scan_state_e   scan_eff;
   position_t     start_eff;
   logic          pending_eff;
@@ -213,40 +223,42 @@ module sqm_head_window
     for (int i = 0; i < DEPTH; i++) begin
       if (i_fill_valid && (i < int'(state.count)) && !entries[i].ready &&
           (entries[i].flow == i_fill.flow)) begin
-        entries[i].ready              = 1'b1;
-        entries[i].handle             = i_fill.head.handle;
-        entries[i].length             = i_fill.head.length;
-        entries[i].due                = i_fill.head.due;
-        entries[i].next_valid         = i_fill.next.valid;
-        entries[i].next_desc          = i_fill.next.next;
-        entries[i].next_length        = i_fill.next.length;
-        entries[i].next_product_ready = 1'b0;
-        entries[i].product_stale      = 1'b0;
+        entries[i].ready         = 1'b1;
+        entries[i].handle        = i_fill.head.handle;
+        entries[i].length        = i_fill.head.length;
+        entries[i].due           = i_fill.head.due;
+        entries[i].next_valid    = i_fill.next.valid;
+        entries[i].next_desc     = i_fill.next.next;
+        entries[i].next_product  = i_fill.next.product;
+        entries[i].next_finished = 1'b0;
+        entries[i].next_placed   = 1'b0;
+        entries[i].after_valid   = 1'b0;
       end
-      for (int p = 0; p < 2; p++) begin
-        if (i_product_fill_valid[p] && (i < int'(state.count)) && entries[i].next_valid &&
-            !entries[i].next_product_ready && (entries[i].flow == i_product_fill[p].flow) &&
-            (entries[i].next_desc == i_product_fill[p].next_desc)) begin
-          entries[i].next_product_ready = 1'b1;
-          entries[i].next_product       = i_product_fill[p].product;
-          entries[i].product_stale      = (i_product_fill[p].weight != entries[i].weight);
+
+      // Take the packet after the next one
+      if (i_after_fill_valid && (i < int'(state.count)) && entries[i].next_valid &&
+          !entries[i].after_valid && (entries[i].flow == i_after_fill.flow) &&
+          (entries[i].next_desc == i_after_fill.next_desc)) begin
+        entries[i].after_valid   = i_after_fill.after.valid;
+        entries[i].after_desc    = i_after_fill.after.next;
+        entries[i].after_product = i_after_fill.after.product;
+      end
+
+      // Take the finish time and position of the next packet
+      if (i_finish_valid && (i < int'(state.count)) && entries[i].next_valid &&
+          (entries[i].flow == i_finish.flow) && (entries[i].next_desc == i_finish.next_desc)) begin
+        entries[i].next_finished = 1'b1;
+        entries[i].next_finish   = i_finish.finish;
+      end
+      for (int n = 0; n < 2; n++) begin
+        if (i_place_valid[n] && (i < int'(state.count)) && entries[i].next_valid &&
+            (entries[i].flow == i_place[n].flow) &&
+            (entries[i].next_desc == i_place[n].next_desc)) begin
+          entries[i].next_finished = 1'b1;
+          entries[i].next_finish   = i_place[n].finish;
+          entries[i].next_placed   = 1'b1;
+          entries[i].next_position = i_place[n].position;
         end
-      end
-
-      // Replace a product made with an old weight
-      if (i_refresh_valid && (i < int'(state.count)) && entries[i].next_valid &&
-          (entries[i].flow == i_refresh_fill.flow) &&
-          (entries[i].next_desc == i_refresh_fill.next_desc)) begin
-        entries[i].next_product_ready = 1'b1;
-        entries[i].next_product       = i_refresh_fill.product;
-        entries[i].product_stale      = (i_refresh_fill.weight != entries[i].weight);
-      end
-
-      // Take a new weight, and mark a product made with the old one
-      if (i_weight_valid && (i < int'(state.count)) && (entries[i].flow == i_weight_flow) &&
-          (entries[i].weight != i_weight)) begin
-        entries[i].weight        = i_weight;
-        entries[i].product_stale = entries[i].next_valid && entries[i].next_product_ready;
       end
     end
 
@@ -284,7 +296,6 @@ module sqm_head_window
         entry.flow                 = i_fetch.flow;
         entry.position             = i_fetch.position;
         entry.finish               = i_fetch.finish;
-        entry.weight               = i_fetch.weight;
         entry.head_desc            = i_fetch.head_desc;
         entry.link                 = i_fetch.link;
         entry.is_last              = i_fetch.is_last;
@@ -477,14 +488,18 @@ module sqm_head_window
       // Record packets appended to held flows
       if (i_append_valid) begin
         for (int i = 0; i < DEPTH; i++) begin
-          if ((i < int'(state.count)) && entries[i].ready && !entries[i].next_valid &&
-              (entries[i].flow == i_append.flow)) begin
-            entries[i].next_valid         = 1'b1;
-            entries[i].next_desc          = i_append.desc;
-            entries[i].next_length        = i_append.length;
-            entries[i].next_product       = i_append.product;
-            entries[i].next_product_ready = 1'b1;
-            entries[i].product_stale      = (i_append.weight != entries[i].weight);
+          if ((i < int'(state.count)) && entries[i].ready && (entries[i].flow == i_append.flow)) begin
+            if (!entries[i].next_valid) begin
+              entries[i].next_valid    = 1'b1;
+              entries[i].next_desc     = i_append.desc;
+              entries[i].next_product  = i_append.product;
+              entries[i].next_finished = 1'b0;
+              entries[i].next_placed   = 1'b0;
+            end else if (!entries[i].after_valid) begin
+              entries[i].after_valid   = 1'b1;
+              entries[i].after_desc    = i_append.desc;
+              entries[i].after_product = i_append.product;
+            end
           end
         end
       end
@@ -518,20 +533,53 @@ module sqm_head_window
   assign o_fetch_flow     = state_r.lister_flow;
   assign o_fetch_position = state_r.lister_position;
 
-  // Ask for the product of the first stale entry
+  // Add the next product to the finish time of the head's next packet
   always_comb begin
-    o_refresh_req = 1'b0;
-    o_refresh     = '0;
-    for (int i = DEPTH - 1; i >= 0; i--) begin
-      if ((i < int'(state_r.count)) && entries_r[i].next_valid && entries_r[i].next_product_ready &&
-          entries_r[i].product_stale) begin
-        o_refresh_req = 1'b1;
-        o_refresh = '{
-            flow : entries_r[i].flow,
-            next_desc: entries_r[i].next_desc,
-            length: entries_r[i].next_length,
-            weight: entries_r[i].weight
-        };
+    // Only the finish fields of the head are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    window_entry_t front;
+    /* verilator lint_on UNUSEDSIGNAL */
+    finish_t       base;
+    product_t      addend;
+    front  = entries_r[0];
+    base   = front.finish;
+    addend = i_cand_product;
+    if (front.next_valid) begin
+      base = front.next_finish;
+      for (int n = 0; n < 2; n++) begin
+        if (i_place_valid[n] && (i_place[n].flow == front.flow) &&
+            (i_place[n].next_desc == front.next_desc)) begin
+          base = i_place[n].finish;
+        end
+      end
+      if (front.after_valid) begin
+        addend = front.after_product;
+      end
+    end
+    chain_sum = base + FIN_W'(addend);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_phase_a) begin
+      chain_finish_r <= chain_sum;
+    end
+  end
+
+  assign o_chain_finish   = chain_finish_r;
+  assign o_chain_position = position_of(chain_finish_r, i_bucket_shift, BUCKET_W);
+
+  // Find the held entry of the candidate flow when it has no next packet, counting a fill
+  // of this cycle
+  always_comb begin
+    o_append_hit  = 1'b0;
+    o_append_base = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if ((i < int'(state_r.count)) && (entries_r[i].flow == i_cand_flow) &&
+          ((entries_r[i].ready && !entries_r[i].next_valid) ||
+           (!entries_r[i].ready && i_fill_valid && (i_fill.flow == i_cand_flow) &&
+            !i_fill.next.valid))) begin
+        o_append_hit  = 1'b1;
+        o_append_base = entries_r[i].finish;
       end
     end
   end

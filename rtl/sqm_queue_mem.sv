@@ -68,6 +68,11 @@ module sqm_queue_mem
     input  desc_id_t   i_link_wr_addr,
     input  desc_link_t i_link_wr_data,
 
+    // Descriptor link, walker copy written with the first
+    input  logic       i_wlink_rd_en,
+    input  desc_id_t   i_wlink_rd_addr,
+    output desc_link_t o_wlink_rd_data,
+
     // Free-descriptor list
     input  logic     i_free_pop,
     input  logic     i_free_push,
@@ -378,6 +383,19 @@ module sqm_queue_mem
       .i_rd_en  (i_link_rd_en),
       .i_rd_addr(DESC_W'(i_link_rd_addr)),
       .o_rd_data(o_link_rd_data),
+      .i_wr_en  (link_wr_en),
+      .i_wr_addr(link_wr_addr),
+      .i_wr_data(link_wr_data)
+  );
+
+  sqm_queue_mem_table #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH($bits(desc_link_t))
+  ) u_wlink (
+      .i_clk    (i_clk),
+      .i_rd_en  (i_wlink_rd_en),
+      .i_rd_addr(DESC_W'(i_wlink_rd_addr)),
+      .o_rd_data(o_wlink_rd_data),
       .i_wr_en  (link_wr_en),
       .i_wr_addr(link_wr_addr),
       .i_wr_data(link_wr_data)

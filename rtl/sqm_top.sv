@@ -63,8 +63,8 @@ module sqm_top
   logic                            enable;
   logic         [         OCC_W:0] threshold;
   logic         [     RATIO_W-1:0] target_ratio;
-  logic         [     BOUND_W-1:0] delay_bound               [NUM_CLASSES];
-  shift_t                          bucket_shift              [NUM_CLASSES];
+  logic         [     BOUND_W-1:0] delay_bound          [NUM_CLASSES];
+  shift_t                          bucket_shift         [NUM_CLASSES];
   due_t                            cycle;
   logic                            cycle_write;
   due_t                            cycle_next;
@@ -77,9 +77,6 @@ module sqm_top
   logic                            flow_rsp_refused;
   flow_cfg_t                       flow_rsp_cfg;
   slot_events_t                    events;
-  logic                            weight_valid;
-  flow_id_t                        weight_flow;
-  weight_t                         weight;
   logic         [ NUM_CLASSES-1:0] class_nonempty;
 
   // Admission and loss calibration
@@ -108,8 +105,8 @@ module sqm_top
   logic         [         OCC_W:0] high_cells;
   logic         [       CNT_W-1:0] cnt;
   logic         [        LW_W-1:0] lw;
-  logic         [     METER_W-1:0] meter                     [NUM_CLASSES];
-  logic         [   DEFICIT_W-1:0] deficit                   [NUM_CLASSES];
+  logic         [     METER_W-1:0] meter                [NUM_CLASSES];
+  logic         [   DEFICIT_W-1:0] deficit              [NUM_CLASSES];
 
   // Discard queue
   logic                            invalid_take;
@@ -140,32 +137,16 @@ module sqm_top
   class_id_t                       vt_step3_class;
   finish_t                         vt_step3_finish;
   logic                            vt_step3_empty;
-  class_id_t                       vt_restamp_class;
-  finish_t                         vt_restamp_base;
-  product_t                        vt_restamp_product;
-  finish_t                         vt_restamp_finish;
-  position_t                       vt_restamp_position;
   class_id_t                       vt_removed_class;
   epoch_t                          vt_removed_epoch;
-  logic                            vt_walker_mul_in_valid;
-  length_t                         vt_walker_mul_length;
-  weight_t                         vt_walker_mul_weight;
-  logic                            vt_walker_mul_out_valid;
-  product_t                        vt_walker_mul_product;
-  logic                            vt_prefetch_mul_in_valid;
-  length_t                         vt_prefetch_mul_length;
-  weight_t                         vt_prefetch_mul_weight;
-  logic                            vt_prefetch_mul_out_valid;
-  product_t                        vt_prefetch_mul_product;
-  logic                            vt_zone                   [NUM_CLASSES];
-  logic                            vt_zone_after             [NUM_CLASSES];
-  logic                            vt_zone_flip              [NUM_CLASSES];
-  finish_t                         vt_virtual                [NUM_CLASSES];
+  logic                            vt_zone              [NUM_CLASSES];
+  logic                            vt_zone_after        [NUM_CLASSES];
+  logic                            vt_zone_flip         [NUM_CLASSES];
+  finish_t                         vt_virtual           [NUM_CLASSES];
 
   // Queue memory
   logic                            cfg_rd_en;
   flow_id_t                        cfg_rd_flow;
-  flow_cfg_t                       cfg_rd_data;
   logic                            state_rd_en;
   flow_id_t                        state_rd_flow;
   flow_state_t                     state_rd_data;
@@ -184,6 +165,9 @@ module sqm_top
   logic                            link_wr_en;
   desc_id_t                        link_wr_addr;
   desc_link_t                      link_wr_data;
+  logic                            wlink_rd_en;
+  desc_id_t                        wlink_rd_addr;
+  desc_link_t                      wlink_rd_data;
   logic                            free_pop;
   logic                            free_push;
   desc_id_t                        free_push_desc;
@@ -223,10 +207,10 @@ module sqm_top
   flow_id_t                        last_wr_data;
 
   // Calendar
-  logic                            set_valid                 [          2];
-  class_id_t                       set_class                 [          2];
-  logic                            set_zone                  [          2];
-  logic         [    BUCKET_W-1:0] set_bucket                [          2];
+  logic                            set_valid            [          2];
+  class_id_t                       set_class            [          2];
+  logic                            set_zone             [          2];
+  logic         [    BUCKET_W-1:0] set_bucket           [          2];
   logic                            clear_valid;
   class_id_t                       clear_class;
   logic                            clear_zone;
@@ -242,28 +226,32 @@ module sqm_top
   logic                            result_zone;
   logic         [    BUCKET_W-1:0] result_bucket;
   logic         [SEARCH_TAG_W-1:0] result_tag;
-  class_id_t                       probe_class               [          2];
-  logic                            probe_zone                [          2];
-  logic         [    BUCKET_W-1:0] probe_bucket              [          2];
-  logic                            probe_set                 [          2];
+  class_id_t                       probe_class          [          2];
+  logic                            probe_zone           [          2];
+  logic         [    BUCKET_W-1:0] probe_bucket         [          2];
+  logic                            probe_set            [          2];
   // The core keeps its own count of backlogged flows per class.
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [ NUM_CLASSES-1:0] calendar_nonempty;
-  finish_t                         virtual_time              [NUM_CLASSES];
-  logic                            vt_walker_valid_seen;
-  logic                            vt_prefetch_valid_seen;
+  finish_t                         virtual_time         [NUM_CLASSES];
+  // Products travel with the descriptors, so the core needs neither the weight of a
+  // write nor a read of the configuration table.
+  logic                            weight_valid;
+  flow_id_t                        weight_flow;
+  weight_t                         weight;
+  flow_cfg_t                       cfg_rd_data;
   logic                            discard_high_seen;
   // The admission side takes these when its decisions come from registered compares.
   logic         [ NUM_CLASSES-1:0] head_visible;
-  cells_t                          head_cells                [NUM_CLASSES];
+  cells_t                          head_cells           [NUM_CLASSES];
   logic                            tx_credit;
   logic         [ NUM_CLASSES-1:0] step1_onehot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign virtual_time           = vt_virtual;
-  assign vt_walker_valid_seen   = vt_walker_mul_out_valid;
-  assign vt_prefetch_valid_seen = vt_prefetch_mul_out_valid;
-  assign discard_high_seen      = discard_high;
+  assign virtual_time      = vt_virtual;
+  assign discard_high_seen = discard_high;
+  assign cfg_rd_en         = 1'b0;
+  assign cfg_rd_flow       = '0;
 
   // Registers and APB
   sqm_regs #(
@@ -428,6 +416,9 @@ module sqm_top
       .i_link_wr_en       (link_wr_en),
       .i_link_wr_addr     (link_wr_addr),
       .i_link_wr_data     (link_wr_data),
+      .i_wlink_rd_en      (wlink_rd_en),
+      .i_wlink_rd_addr    (wlink_rd_addr),
+      .o_wlink_rd_data    (wlink_rd_data),
       .i_free_pop         (free_pop),
       .i_free_push        (free_push),
       .i_free_push_desc   (free_push_desc),
@@ -506,46 +497,31 @@ module sqm_top
       .NUM_CLASSES     (NUM_CLASSES),
       .BUCKETS_PER_ZONE(BUCKETS_PER_ZONE)
   ) u_virtual_time (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
-      .i_phase_b             (init_done && slot_phase),
-      .i_bucket_shift        (bucket_shift),
-      .i_step1_valid         (vt_step1_valid),
-      .i_step1_class         (vt_step1_class),
-      .i_step1_finish        (vt_step1_finish),
-      .i_step1_empty         (vt_step1_empty),
-      .i_stamp_class         (vt_stamp_class),
-      .i_stamp_prev_finish   (vt_stamp_prev_finish),
-      .i_stamp_prev_epoch    (vt_stamp_prev_epoch),
-      .i_stamp_prev_valid    (vt_stamp_prev_valid),
-      .i_stamp_product       (vt_stamp_product),
-      .o_stamp_finish        (vt_stamp_finish),
-      .o_stamp_position      (vt_stamp_position),
-      .i_step3_valid         (vt_step3_valid),
-      .i_step3_class         (vt_step3_class),
-      .i_step3_finish        (vt_step3_finish),
-      .i_step3_empty         (vt_step3_empty),
-      .i_restamp_class       (vt_restamp_class),
-      .i_restamp_base        (vt_restamp_base),
-      .i_restamp_product     (vt_restamp_product),
-      .o_restamp_finish      (vt_restamp_finish),
-      .o_restamp_position    (vt_restamp_position),
-      .i_removed_class       (vt_removed_class),
-      .o_removed_epoch       (vt_removed_epoch),
-      .i_walker_mul_valid    (vt_walker_mul_in_valid),
-      .i_walker_mul_length   (vt_walker_mul_length),
-      .i_walker_mul_weight   (vt_walker_mul_weight),
-      .o_walker_mul_valid    (vt_walker_mul_out_valid),
-      .o_walker_mul_product  (vt_walker_mul_product),
-      .i_prefetch_mul_valid  (vt_prefetch_mul_in_valid),
-      .i_prefetch_mul_length (vt_prefetch_mul_length),
-      .i_prefetch_mul_weight (vt_prefetch_mul_weight),
-      .o_prefetch_mul_valid  (vt_prefetch_mul_out_valid),
-      .o_prefetch_mul_product(vt_prefetch_mul_product),
-      .o_zone                (vt_zone),
-      .o_zone_after          (vt_zone_after),
-      .o_zone_flip           (vt_zone_flip),
-      .o_virtual             (vt_virtual)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_phase_b          (init_done && slot_phase),
+      .i_bucket_shift     (bucket_shift),
+      .i_step1_valid      (vt_step1_valid),
+      .i_step1_class      (vt_step1_class),
+      .i_step1_finish     (vt_step1_finish),
+      .i_step1_empty      (vt_step1_empty),
+      .i_stamp_class      (vt_stamp_class),
+      .i_stamp_prev_finish(vt_stamp_prev_finish),
+      .i_stamp_prev_epoch (vt_stamp_prev_epoch),
+      .i_stamp_prev_valid (vt_stamp_prev_valid),
+      .i_stamp_product    (vt_stamp_product),
+      .o_stamp_finish     (vt_stamp_finish),
+      .o_stamp_position   (vt_stamp_position),
+      .i_step3_valid      (vt_step3_valid),
+      .i_step3_class      (vt_step3_class),
+      .i_step3_finish     (vt_step3_finish),
+      .i_step3_empty      (vt_step3_empty),
+      .i_removed_class    (vt_removed_class),
+      .o_removed_epoch    (vt_removed_epoch),
+      .o_zone             (vt_zone),
+      .o_zone_after       (vt_zone_after),
+      .o_zone_flip        (vt_zone_flip),
+      .o_virtual          (vt_virtual)
   );
 
   // Departure, removal and head windows
@@ -555,161 +531,142 @@ module sqm_top
       .HEAD_WINDOW_DEPTH(HEAD_WINDOW_DEPTH),
       .SEARCH_TAG_W     (SEARCH_TAG_W)
   ) u_departure (
-      .i_clk                    (i_clk),
-      .i_rst_n                  (i_rst_n),
-      .i_init_done              (init_done),
-      .i_slot_phase             (slot_phase),
-      .i_cycle_next             (cycle_next),
-      .i_cand                   (cand),
-      .i_take                   (take),
-      .i_lookup_valid           (lookup_valid),
-      .i_lookup_flow            (flow_id_t'(lookup_flow)),
-      .i_weight_valid           (weight_valid),
-      .i_weight_flow            (weight_flow),
-      .i_weight                 (weight),
-      .i_admit                  (admit),
-      .i_invalid_discard        (invalid_discard),
-      .i_discard_due            (discard_due),
-      .i_discard_threshold      (discard_threshold),
-      .i_victim_class           (victim_class),
-      .o_head_visible           (head_visible),
-      .o_head_cells             (head_cells),
-      .o_tx_credit              (tx_credit),
-      .o_step1_valid            (step1_valid),
-      .o_step1_onehot           (step1_onehot),
-      .o_step1_class            (step1_class),
-      .o_step1_cells            (step1_cells),
-      .o_nonempty_after_step1   (nonempty_after_step1),
-      .o_removed_valid          (removed_valid),
-      .o_removed_class          (removed_class),
-      .o_removed_cells          (removed_cells),
-      .o_invalid_take           (invalid_take),
-      .o_pushout_take           (pushout_take),
-      .o_invalid_valid          (invalid_valid),
-      .o_invalid_desc           (invalid_desc),
-      .o_pushout_valid          (pushout_valid),
-      .o_pushout_desc           (pushout_desc),
-      .o_tx_valid               (o_tx_valid),
-      .i_tx_ready               (i_tx_ready),
-      .o_tx_desc                (tx_desc),
-      .o_vt_step1_valid         (vt_step1_valid),
-      .o_vt_step1_class         (vt_step1_class),
-      .o_vt_step1_finish        (vt_step1_finish),
-      .o_vt_step1_empty         (vt_step1_empty),
-      .o_vt_stamp_class         (vt_stamp_class),
-      .o_vt_stamp_prev_finish   (vt_stamp_prev_finish),
-      .o_vt_stamp_prev_epoch    (vt_stamp_prev_epoch),
-      .o_vt_stamp_prev_valid    (vt_stamp_prev_valid),
-      .o_vt_stamp_product       (vt_stamp_product),
-      .i_vt_stamp_finish        (vt_stamp_finish),
-      .i_vt_stamp_position      (vt_stamp_position),
-      .o_vt_step3_valid         (vt_step3_valid),
-      .o_vt_step3_class         (vt_step3_class),
-      .o_vt_step3_finish        (vt_step3_finish),
-      .o_vt_step3_empty         (vt_step3_empty),
-      .o_vt_restamp_class       (vt_restamp_class),
-      .o_vt_restamp_base        (vt_restamp_base),
-      .o_vt_restamp_product     (vt_restamp_product),
-      .i_vt_restamp_finish      (vt_restamp_finish),
-      .i_vt_restamp_position    (vt_restamp_position),
-      .o_vt_removed_class       (vt_removed_class),
-      .i_vt_removed_epoch       (vt_removed_epoch),
-      .o_vt_walker_mul_valid    (vt_walker_mul_in_valid),
-      .o_vt_walker_mul_length   (vt_walker_mul_length),
-      .o_vt_walker_mul_weight   (vt_walker_mul_weight),
-      .i_vt_walker_mul_valid    (vt_walker_mul_out_valid),
-      .i_vt_walker_mul_product  (vt_walker_mul_product),
-      .o_vt_prefetch_mul_valid  (vt_prefetch_mul_in_valid),
-      .o_vt_prefetch_mul_length (vt_prefetch_mul_length),
-      .o_vt_prefetch_mul_weight (vt_prefetch_mul_weight),
-      .i_vt_prefetch_mul_valid  (vt_prefetch_mul_out_valid),
-      .i_vt_prefetch_mul_product(vt_prefetch_mul_product),
-      .i_vt_zone                (vt_zone),
-      .i_vt_zone_after          (vt_zone_after),
-      .i_vt_zone_flip           (vt_zone_flip),
-      .o_cfg_rd_en              (cfg_rd_en),
-      .o_cfg_rd_flow            (cfg_rd_flow),
-      .i_cfg_rd_data            (cfg_rd_data),
-      .o_state_rd_en            (state_rd_en),
-      .o_state_rd_flow          (state_rd_flow),
-      .i_state_rd_data          (state_rd_data),
-      .o_state_wr_en            (state_wr_en),
-      .o_state_wr_flow          (state_wr_flow),
-      .o_state_wr_data          (state_wr_data),
-      .o_desc_rd_en             (desc_rd_en),
-      .o_desc_rd_addr           (desc_rd_addr),
-      .i_desc_rd_data           (desc_rd_data),
-      .o_desc_wr_en             (desc_wr_en),
-      .o_desc_wr_addr           (desc_wr_addr),
-      .o_desc_wr_data           (desc_wr_data),
-      .o_link_rd_en             (link_rd_en),
-      .o_link_rd_addr           (link_rd_addr),
-      .i_link_rd_data           (link_rd_data),
-      .o_link_wr_en             (link_wr_en),
-      .o_link_wr_addr           (link_wr_addr),
-      .o_link_wr_data           (link_wr_data),
-      .o_free_pop               (free_pop),
-      .o_free_push              (free_push),
-      .o_free_push_desc         (free_push_desc),
-      .i_free_head              (free_head),
-      .i_free_empty             (free_empty),
-      .o_tq_rd_en               (tq_rd_en),
-      .o_tq_rd_flow             (tq_rd_flow),
-      .i_tq_rd_data             (tq_rd_data),
-      .o_tq_wr_en               (tq_wr_en),
-      .o_tq_wr_flow             (tq_wr_flow),
-      .o_tq_wr_data             (tq_wr_data),
-      .o_tql_rd_en              (tql_rd_en),
-      .o_tql_rd_flow            (tql_rd_flow),
-      .i_tql_rd_data            (tql_rd_data),
-      .o_tql_wr_en              (tql_wr_en),
-      .o_tql_wr_flow            (tql_wr_flow),
-      .o_tql_wr_data            (tql_wr_data),
-      .o_first_rd_en            (first_rd_en),
-      .o_first_rd_class         (first_rd_class),
-      .o_first_rd_position      (first_rd_position),
-      .i_first_rd_data          (first_rd_data),
-      .o_first_wr_en            (first_wr_en),
-      .o_first_wr_class         (first_wr_class),
-      .o_first_wr_position      (first_wr_position),
-      .o_first_wr_data          (first_wr_data),
-      .o_last_rd_en             (last_rd_en),
-      .o_last_rd_class          (last_rd_class),
-      .o_last_rd_position       (last_rd_position),
-      .i_last_rd_data           (last_rd_data),
-      .o_wlast_rd_en            (wlast_rd_en),
-      .o_wlast_rd_class         (wlast_rd_class),
-      .o_wlast_rd_position      (wlast_rd_position),
-      .i_wlast_rd_data          (wlast_rd_data),
-      .o_last_wr_en             (last_wr_en),
-      .o_last_wr_class          (last_wr_class),
-      .o_last_wr_position       (last_wr_position),
-      .o_last_wr_data           (last_wr_data),
-      .o_set_valid              (set_valid),
-      .o_set_class              (set_class),
-      .o_set_zone               (set_zone),
-      .o_set_bucket             (set_bucket),
-      .o_clear_valid            (clear_valid),
-      .o_clear_class            (clear_class),
-      .o_clear_zone             (clear_zone),
-      .o_clear_bucket           (clear_bucket),
-      .o_search_valid           (search_valid),
-      .o_search_class           (search_class),
-      .o_search_cur_zone        (search_cur_zone),
-      .o_search_start_zone      (search_start_zone),
-      .o_search_start_bucket    (search_start_bucket),
-      .o_search_tag             (search_tag),
-      .i_result_valid           (result_valid),
-      .i_result_found           (result_found),
-      .i_result_zone            (result_zone),
-      .i_result_bucket          (result_bucket),
-      .i_result_tag             (result_tag),
-      .o_probe_class            (probe_class),
-      .o_probe_zone             (probe_zone),
-      .o_probe_bucket           (probe_bucket),
-      .i_probe_set              (probe_set),
-      .o_events                 (events),
-      .o_class_nonempty         (class_nonempty)
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_init_done           (init_done),
+      .i_slot_phase          (slot_phase),
+      .i_cycle_next          (cycle_next),
+      .i_bucket_shift        (bucket_shift),
+      .i_cand                (cand),
+      .i_take                (take),
+      .i_admit               (admit),
+      .i_invalid_discard     (invalid_discard),
+      .i_discard_due         (discard_due),
+      .i_discard_threshold   (discard_threshold),
+      .i_victim_class        (victim_class),
+      .o_head_visible        (head_visible),
+      .o_head_cells          (head_cells),
+      .o_tx_credit           (tx_credit),
+      .o_step1_valid         (step1_valid),
+      .o_step1_onehot        (step1_onehot),
+      .o_step1_class         (step1_class),
+      .o_step1_cells         (step1_cells),
+      .o_nonempty_after_step1(nonempty_after_step1),
+      .o_removed_valid       (removed_valid),
+      .o_removed_class       (removed_class),
+      .o_removed_cells       (removed_cells),
+      .o_invalid_take        (invalid_take),
+      .o_pushout_take        (pushout_take),
+      .o_invalid_valid       (invalid_valid),
+      .o_invalid_desc        (invalid_desc),
+      .o_pushout_valid       (pushout_valid),
+      .o_pushout_desc        (pushout_desc),
+      .o_tx_valid            (o_tx_valid),
+      .i_tx_ready            (i_tx_ready),
+      .o_tx_desc             (tx_desc),
+      .o_vt_step1_valid      (vt_step1_valid),
+      .o_vt_step1_class      (vt_step1_class),
+      .o_vt_step1_finish     (vt_step1_finish),
+      .o_vt_step1_empty      (vt_step1_empty),
+      .o_vt_stamp_class      (vt_stamp_class),
+      .o_vt_stamp_prev_finish(vt_stamp_prev_finish),
+      .o_vt_stamp_prev_epoch (vt_stamp_prev_epoch),
+      .o_vt_stamp_prev_valid (vt_stamp_prev_valid),
+      .o_vt_stamp_product    (vt_stamp_product),
+      .i_vt_stamp_finish     (vt_stamp_finish),
+      .i_vt_stamp_position   (vt_stamp_position),
+      .o_vt_step3_valid      (vt_step3_valid),
+      .o_vt_step3_class      (vt_step3_class),
+      .o_vt_step3_finish     (vt_step3_finish),
+      .o_vt_step3_empty      (vt_step3_empty),
+      .o_vt_removed_class    (vt_removed_class),
+      .i_vt_removed_epoch    (vt_removed_epoch),
+      .i_vt_zone             (vt_zone),
+      .i_vt_zone_after       (vt_zone_after),
+      .i_vt_zone_flip        (vt_zone_flip),
+      .o_state_rd_en         (state_rd_en),
+      .o_state_rd_flow       (state_rd_flow),
+      .i_state_rd_data       (state_rd_data),
+      .o_state_wr_en         (state_wr_en),
+      .o_state_wr_flow       (state_wr_flow),
+      .o_state_wr_data       (state_wr_data),
+      .o_desc_rd_en          (desc_rd_en),
+      .o_desc_rd_addr        (desc_rd_addr),
+      .i_desc_rd_data        (desc_rd_data),
+      .o_desc_wr_en          (desc_wr_en),
+      .o_desc_wr_addr        (desc_wr_addr),
+      .o_desc_wr_data        (desc_wr_data),
+      .o_link_rd_en          (link_rd_en),
+      .o_link_rd_addr        (link_rd_addr),
+      .i_link_rd_data        (link_rd_data),
+      .o_link_wr_en          (link_wr_en),
+      .o_link_wr_addr        (link_wr_addr),
+      .o_link_wr_data        (link_wr_data),
+      .o_wlink_rd_en         (wlink_rd_en),
+      .o_wlink_rd_addr       (wlink_rd_addr),
+      .i_wlink_rd_data       (wlink_rd_data),
+      .o_free_pop            (free_pop),
+      .o_free_push           (free_push),
+      .o_free_push_desc      (free_push_desc),
+      .i_free_head           (free_head),
+      .i_free_empty          (free_empty),
+      .o_tq_rd_en            (tq_rd_en),
+      .o_tq_rd_flow          (tq_rd_flow),
+      .i_tq_rd_data          (tq_rd_data),
+      .o_tq_wr_en            (tq_wr_en),
+      .o_tq_wr_flow          (tq_wr_flow),
+      .o_tq_wr_data          (tq_wr_data),
+      .o_tql_rd_en           (tql_rd_en),
+      .o_tql_rd_flow         (tql_rd_flow),
+      .i_tql_rd_data         (tql_rd_data),
+      .o_tql_wr_en           (tql_wr_en),
+      .o_tql_wr_flow         (tql_wr_flow),
+      .o_tql_wr_data         (tql_wr_data),
+      .o_first_rd_en         (first_rd_en),
+      .o_first_rd_class      (first_rd_class),
+      .o_first_rd_position   (first_rd_position),
+      .i_first_rd_data       (first_rd_data),
+      .o_first_wr_en         (first_wr_en),
+      .o_first_wr_class      (first_wr_class),
+      .o_first_wr_position   (first_wr_position),
+      .o_first_wr_data       (first_wr_data),
+      .o_last_rd_en          (last_rd_en),
+      .o_last_rd_class       (last_rd_class),
+      .o_last_rd_position    (last_rd_position),
+      .i_last_rd_data        (last_rd_data),
+      .o_wlast_rd_en         (wlast_rd_en),
+      .o_wlast_rd_class      (wlast_rd_class),
+      .o_wlast_rd_position   (wlast_rd_position),
+      .i_wlast_rd_data       (wlast_rd_data),
+      .o_last_wr_en          (last_wr_en),
+      .o_last_wr_class       (last_wr_class),
+      .o_last_wr_position    (last_wr_position),
+      .o_last_wr_data        (last_wr_data),
+      .o_set_valid           (set_valid),
+      .o_set_class           (set_class),
+      .o_set_zone            (set_zone),
+      .o_set_bucket          (set_bucket),
+      .o_clear_valid         (clear_valid),
+      .o_clear_class         (clear_class),
+      .o_clear_zone          (clear_zone),
+      .o_clear_bucket        (clear_bucket),
+      .o_search_valid        (search_valid),
+      .o_search_class        (search_class),
+      .o_search_cur_zone     (search_cur_zone),
+      .o_search_start_zone   (search_start_zone),
+      .o_search_start_bucket (search_start_bucket),
+      .o_search_tag          (search_tag),
+      .i_result_valid        (result_valid),
+      .i_result_found        (result_found),
+      .i_result_zone         (result_zone),
+      .i_result_bucket       (result_bucket),
+      .i_result_tag          (result_tag),
+      .o_probe_class         (probe_class),
+      .o_probe_zone          (probe_zone),
+      .o_probe_bucket        (probe_bucket),
+      .i_probe_set           (probe_set),
+      .o_events              (events),
+      .o_class_nonempty      (class_nonempty)
   );
 
   // Discard queue

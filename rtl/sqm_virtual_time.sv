@@ -34,28 +34,9 @@ module sqm_virtual_time
     input finish_t   i_step3_finish,
     input logic      i_step3_empty,
 
-    // Restamp of the removed flow
-    input  class_id_t i_restamp_class,
-    input  finish_t   i_restamp_base,
-    input  product_t  i_restamp_product,
-    output finish_t   o_restamp_finish,
-    output position_t o_restamp_position,
-
     // Epoch of the removed class before a restart
     input  class_id_t i_removed_class,
     output epoch_t    o_removed_epoch,
-
-    // Products of next packets
-    input  logic     i_walker_mul_valid,
-    input  length_t  i_walker_mul_length,
-    input  weight_t  i_walker_mul_weight,
-    output logic     o_walker_mul_valid,
-    output product_t o_walker_mul_product,
-    input  logic     i_prefetch_mul_valid,
-    input  length_t  i_prefetch_mul_length,
-    input  weight_t  i_prefetch_mul_weight,
-    output logic     o_prefetch_mul_valid,
-    output product_t o_prefetch_mul_product,
 
     output logic    o_zone      [NUM_CLASSES],
     output logic    o_zone_after[NUM_CLASSES],
@@ -74,17 +55,6 @@ module sqm_virtual_time
   finish_t virtual_nxt[NUM_CLASSES];
   logic    zone_nxt   [NUM_CLASSES];
   epoch_t  epoch_nxt  [NUM_CLASSES];
-
-  // Bucket and zone of a finish time
-  function automatic position_t position_of(input finish_t finish, input shift_t shift);
-    logic      [SHIFT_SPAN_W-1:0] shifted;
-    position_t                    position;
-    shifted         = {1'b0, finish} >> shift;
-    position        = '0;
-    position.bucket = bucket_t'(shifted[BUCKET_W-1:0]);
-    position.zone   = shifted[BUCKET_W];
-    return position;
-  endfunction
 
   function automatic shift_t shift_of(input class_id_t class_id);
     shift_t shift;
@@ -108,7 +78,7 @@ module sqm_virtual_time
       epoch_mid[c]   = epoch_r[c];
       if (i_step1_valid && (i_step1_class == class_id_t'(c))) begin
         virtual_mid[c] = i_step1_finish;
-        zone_mid[c]    = position_of(i_step1_finish, i_bucket_shift[c]).zone;
+        zone_mid[c]    = position_of(i_step1_finish, i_bucket_shift[c], BUCKET_W).zone;
         if (i_step1_empty) begin
           virtual_mid[c] = '0;
           zone_mid[c]    = 1'b0;
@@ -125,7 +95,7 @@ module sqm_virtual_time
       epoch_nxt[c]   = epoch_mid[c];
       if (i_step3_valid && (i_step3_class == class_id_t'(c))) begin
         virtual_nxt[c] = i_step3_finish;
-        zone_nxt[c]    = position_of(i_step3_finish, i_bucket_shift[c]).zone;
+        zone_nxt[c]    = position_of(i_step3_finish, i_bucket_shift[c], BUCKET_W).zone;
         if (i_step3_empty) begin
           virtual_nxt[c] = '0;
           zone_nxt[c]    = 1'b0;
@@ -174,12 +144,8 @@ module sqm_virtual_time
       base = i_stamp_prev_finish;
     end
     o_stamp_finish   = base + FIN_W'(i_stamp_product);
-    o_stamp_position = position_of(o_stamp_finish, shift);
+    o_stamp_position = position_of(o_stamp_finish, shift, BUCKET_W);
   end
-
-  // Restamp from the removed finish time
-  assign o_restamp_finish   = i_restamp_base + FIN_W'(i_restamp_product);
-  assign o_restamp_position = position_of(o_restamp_finish, shift_of(i_restamp_class));
 
   // Epoch before a restart, for the previous-finish record
   always_comb begin
@@ -193,26 +159,6 @@ module sqm_virtual_time
 
   assign o_zone    = zone_r;
   assign o_virtual = virtual_r;
-
-  sqm_multiplier u_walker_multiplier (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (i_walker_mul_valid),
-      .i_length (i_walker_mul_length),
-      .i_weight (i_walker_mul_weight),
-      .o_valid  (o_walker_mul_valid),
-      .o_product(o_walker_mul_product)
-  );
-
-  sqm_multiplier u_prefetch_multiplier (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (i_prefetch_mul_valid),
-      .i_length (i_prefetch_mul_length),
-      .i_weight (i_prefetch_mul_weight),
-      .o_valid  (o_prefetch_mul_valid),
-      .o_product(o_prefetch_mul_product)
-  );
 
 `ifndef SYNTHESIS
 

@@ -62,7 +62,6 @@ module sqm_walker
     /* verilator lint_off UNUSEDSIGNAL */
     input  fetch_slot_t i_fetch,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  weight_t     i_fetch_weight,
     input  tq_entry_t   i_tq_rd_data,
     input  flow_id_t    i_tql_rd_data,
     output fetch_t      o_fetch,
@@ -240,7 +239,6 @@ module sqm_walker
         flow : i_fetch.flow,
         position: i_fetch.position,
         finish: i_tq_rd_data.finish,
-        weight: i_fetch_weight,
         head_desc: i_tq_rd_data.head,
         link: link,
         is_last: (i_fetch.flow == last)
