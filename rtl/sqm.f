@@ -16,6 +16,8 @@ sqm_edd.sv
 sqm_head_window.sv
 sqm_walker.sv
 sqm_departure_tx.sv
+sqm_departure_fetch.sv
+sqm_departure_apply.sv
 sqm_departure.sv
 sqm_pushout.sv
 sqm_top.sv

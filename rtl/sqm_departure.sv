@@ -172,35 +172,6 @@ module sqm_departure
   typedef logic [REL_W-1:0] rel_t;
   typedef logic [CLASS_COUNT_W-1:0] class_count_t;
 
-  // Next packet on its way to a held entry
-  typedef struct packed {
-    logic           valid;
-    class_id_t      class_id;
-    flow_id_t flow;
-    desc_id_t       next_desc;
-  } next_tag_t;
-
-  // Next packet with the addends of its finish time
-  typedef struct packed {
-    next_tag_t tag;
-    finish_t   base;
-    product_t  addend;
-  } next_step_t;
-
-  // Next packet with its finish time
-  typedef struct packed {
-    next_tag_t tag;
-    finish_t   finish;
-  } next_sum_t;
-
-  // Held head of a flow that an admission extends
-  typedef struct packed {
-    logic           valid;
-    class_id_t      class_id;
-    flow_id_t flow;
-    finish_t        base;
-  } append_step_t;
-
   logic                               phase_a;
   logic                               phase_b;
 
@@ -262,10 +233,13 @@ module sqm_departure
   flow_id_t                           fetch_next_flow;
   position_t                          fetch_next_position;
   class_id_t                          fetch_class;
-  logic                               search_any;
-  class_id_t                          search_class;
-  class_id_t                          result_class;
-  logic                               result_taken;
+  fetch_slot_t                        fetch_r;
+  class_id_t                          first_class_r;
+  position_t                          first_position_r;
+  position_t                          result_position;
+  fetch_t                             walker_fetch;
+  flow_id_t                           first_flow;
+  fill_t                              walker_fill;
 
   logic                               depart_r;
   logic                               pushout_r;
@@ -273,76 +247,28 @@ module sqm_departure
   logic                               admit_r;
   logic                               invalid_r;
   logic                               threshold_r;
-  // Only some fields of the held entry and candidate are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
   adm_cand_t                          cand_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  fetch_slot_t                        fetch_r;
-  // Only some fields of the held entry and candidate are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  fetch_slot_t                        walker_fill_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  finish_t                            walker_finish_r;
-  next_step_t                         walker_step_r;
-  next_sum_t                          walker_sum_r;
-  append_step_t                       append_step_r;
-  next_sum_t                          append_sum_r;
-  next_tag_t                          after_tag_r;
-  logic                               after_read;
-  finish_t                            walker_sum;
-  logic                               append_hit_cand;
-  finish_t                            append_base_cand;
   logic                               tx_credit;
+  logic                               tx_entry_valid;
   out_desc_t                          tx_entry;
-  logic                               first_r;
-  class_id_t                          first_class_r;
-  position_t                          first_position_r;
 
   // Phase B effects
-  // Only some fields of the held entry and candidate are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  window_entry_t                      victim;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                               victim_valid;
-  flow_state_t                        flow_state;
-  logic                               same_flow;
-  logic                               new_flow;
-  logic                               appended;
-  logic                               admitted_pushout;
   logic                               removed;
-  logic                               merge_admitted;
-  logic                               continues;
-  logic                               append_merged;
-  logic                               class_empty;
-  class_count_t                       removal_count;
-  class_count_t                       removal_count_r;
+  logic                               admitted_pushout;
   logic                               reuse;
   desc_id_t                           alloc_desc;
+  logic                               append_done;
   window_entry_t                      restamp_entry;
   window_entry_t                      stamp_entry;
   insert_t                            restamp_insert;
   insert_t                            stamp_insert;
   insert_t                            ins                 [          2];
   logic                               removed_empties;
-
-  logic                               idle_write_r;
-  flow_id_t                           idle_flow_r;
-  flow_state_t                        idle_state_r;
-  logic                               invalidate_r;
-  desc_id_t                           invalidate_desc_r;
-
-  position_t                          result_position;
-  fetch_t                             walker_fetch;
-  flow_id_t                           first_flow;
-  fill_t                              walker_fill;
+  position_t                          removal_position;
 
   assign phase_a = i_init_done && !i_slot_phase;
   assign phase_b = i_init_done && i_slot_phase;
-
-  // Order of a position in the zone order of a class
-  function automatic rel_t rel(input position_t position, input logic zone);
-    return {position.zone != zone, position.bucket[BUCKET_W-1:0]};
-  endfunction
 
   // Head windows
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_window
@@ -467,69 +393,70 @@ module sqm_departure
   assign o_invalid_take = phase_a && i_invalid_discard;
   assign o_pushout_take = pushout;
 
-  // Arbitrate the walker fetch and search, fewest held entries first
-  always_comb begin
-    logic [WINDOW_COUNT_W-1:0] best_fetch;
-    logic [WINDOW_COUNT_W-1:0] best_search;
-    fetch_any    = 1'b0;
-    fetch_class  = '0;
-    search_any   = 1'b0;
-    search_class = '0;
-    best_fetch   = '0;
-    best_search  = '0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (phase_a && fetch_req[c] && (!fetch_any || (window_count[c] < best_fetch))) begin
-        fetch_any   = 1'b1;
-        fetch_class = class_id_t'(c);
-        best_fetch  = window_count[c];
-      end
-      if (search_req[c] && (!search_any || (window_count[c] < best_search))) begin
-        search_any   = 1'b1;
-        search_class = class_id_t'(c);
-        best_search  = window_count[c];
-      end
-    end
-    fetch_next_flow     = '0;
-    fetch_next_position = '0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      search_grant[c] = search_any && (search_class == class_id_t'(c));
-      if (fetch_class == class_id_t'(c)) begin
-        fetch_next_flow     = fetch_flow[c];
-        fetch_next_position = fetch_position[c];
-      end
-    end
-  end
-
-  // Route the search result to its class
-  assign result_class = class_id_t'(i_result_tag);
-  assign result_position = '{zone: i_result_zone, bucket: bucket_t'(i_result_bucket)};
-
-  always_comb begin
-    result_taken = 1'b0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      result_valid[c] = i_result_valid && (result_class == class_id_t'(c));
-      if (result_accept[c]) begin
-        result_taken = 1'b1;
-      end
-    end
-  end
-
-  assign o_search_valid = search_any;
-  assign o_search_class = search_class;
-  assign o_search_tag   = SEARCH_TAG_W'(search_class);
-
-  always_comb begin
-    o_search_cur_zone     = 1'b0;
-    o_search_start_zone   = 1'b0;
-    o_search_start_bucket = '0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (search_class == class_id_t'(c)) begin
-        o_search_cur_zone     = i_vt_zone[c];
-        o_search_start_zone   = search_start[c].zone;
-        o_search_start_bucket = search_start[c].bucket[BUCKET_W-1:0];
-      end
-    end
-  end
+  // Walker fetches, calendar searches and next finish times
+  sqm_departure_fetch #(
+      .NUM_CLASSES      (NUM_CLASSES),
+      .BUCKETS_PER_ZONE (BUCKETS_PER_ZONE),
+      .HEAD_WINDOW_DEPTH(HEAD_WINDOW_DEPTH),
+      .SEARCH_TAG_W     (SEARCH_TAG_W)
+  ) u_fetch (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_phase_a            (phase_a),
+      .i_phase_b            (phase_b),
+      .i_fetch_req          (fetch_req),
+      .i_fetch_flow         (fetch_flow),
+      .i_fetch_pos          (fetch_position),
+      .i_search_req         (search_req),
+      .i_search_start       (search_start),
+      .i_result_take        (result_accept),
+      .i_window_count       (window_count),
+      .i_zone               (i_vt_zone),
+      .i_bucket_shift       (i_bucket_shift),
+      .o_fetch              (fetch_r),
+      .o_fetch_valid        (fetch_valid),
+      .o_fetch_any          (fetch_any),
+      .o_fetch_class        (fetch_class),
+      .o_fetch_flow         (fetch_next_flow),
+      .o_fetch_position     (fetch_next_position),
+      .o_search_valid       (o_search_valid),
+      .o_search_class       (o_search_class),
+      .o_search_cur_zone    (o_search_cur_zone),
+      .o_search_start_zone  (o_search_start_zone),
+      .o_search_start_bucket(o_search_start_bucket),
+      .o_search_tag         (o_search_tag),
+      .o_search_grant       (search_grant),
+      .i_result_valid       (i_result_valid),
+      .i_result_zone        (i_result_zone),
+      .i_result_bucket      (i_result_bucket),
+      .i_result_tag         (i_result_tag),
+      .o_result_valid       (result_valid),
+      .o_result_position    (result_position),
+      .o_first_rd_en        (o_first_rd_en),
+      .o_first_rd_class     (o_first_rd_class),
+      .o_first_class        (first_class_r),
+      .o_first_position     (first_position_r),
+      .o_first_valid        (first_valid),
+      .i_tq_rd_data         (i_tq_rd_data),
+      .i_desc_rd_data       (i_desc_rd_data),
+      .i_link_rd_data       (i_link_rd_data),
+      .o_wlink_rd_en        (o_wlink_rd_en),
+      .o_wlink_rd_addr      (o_wlink_rd_addr),
+      .i_wlink_rd_data      (i_wlink_rd_data),
+      .i_cand               (i_cand),
+      .i_append_hit         (append_hit),
+      .i_append_base        (append_base),
+      .i_append_done        (append_done),
+      .i_append_desc        (alloc_desc),
+      .o_fill_valid         (fill_valid),
+      .o_fill               (walker_fill),
+      .o_after_fill_valid   (after_fill_valid),
+      .o_after_fill         (after_fill),
+      .o_finish_valid       (finish_valid),
+      .o_finish             (finish_write),
+      .o_place_valid        (place_valid),
+      .o_place              (place_write)
+  );
 
   // Register the slot decision
   always_ff @(posedge i_clk) begin
@@ -538,30 +465,19 @@ module sqm_departure
       pushout_r <= 1'b0;
       admit_r   <= 1'b0;
       invalid_r <= 1'b0;
-      fetch_r   <= '0;
-      first_r   <= 1'b0;
     end else if (phase_a) begin
-      depart_r <= depart;
+      depart_r  <= depart;
       pushout_r <= pushout;
-      admit_r <= i_admit;
+      admit_r   <= i_admit;
       invalid_r <= i_invalid_discard;
-      fetch_r <= '{
-          valid: fetch_any,
-          class_id: fetch_class,
-          flow : fetch_next_flow,
-          position: fetch_next_position
-      };
-      first_r <= result_taken;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (phase_a) begin
-      removal_class_r  <= removal_class;
-      threshold_r      <= i_discard_threshold;
-      cand_r           <= i_cand;
-      first_class_r    <= result_class;
-      first_position_r <= result_position;
+      removal_class_r <= removal_class;
+      threshold_r     <= i_discard_threshold;
+      cand_r          <= i_cand;
     end
   end
 
@@ -576,249 +492,101 @@ module sqm_departure
   assign o_wlast_rd_en       = fetch_any || (phase_b && stamp_insert.valid);
   assign o_wlast_rd_class    = phase_b ? stamp_insert.class_id : fetch_class;
   assign o_wlast_rd_position = phase_b ? stamp_insert.position : fetch_next_position;
-  assign o_first_rd_en       = result_taken;
-  assign o_first_rd_class    = result_class;
   assign o_first_rd_position = result_position;
   assign o_desc_rd_en        = prefetch || (phase_b && fetch_r.valid);
   assign o_desc_rd_addr      = phase_b ? i_tq_rd_data.head : removal_head.next_desc;
   assign o_link_rd_en        = (prefetch && removal_head.after_valid) || (phase_b && fetch_r.valid);
   assign o_link_rd_addr      = phase_b ? i_tq_rd_data.head : removal_head.after_desc;
-  assign o_wlink_rd_en       = after_read;
-  assign o_wlink_rd_addr     = i_link_rd_data.next;
   assign o_last_rd_en        = phase_b && restamp_insert.valid;
   assign o_last_rd_class     = restamp_insert.class_id;
   assign o_last_rd_position  = restamp_insert.position;
 
-  // Merge the removal of step 1 into the state of the admitted flow
-  always_comb begin
-    victim       = '0;
-    victim_valid = 1'b0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (removal_class_r == class_id_t'(c)) begin
-        victim       = head[c];
-        victim_valid = head_valid[c];
-      end
-    end
-    flow_state = i_state_rd_data;
-    same_flow  = victim_valid && (victim.flow == cand_r.flow);
-    if (depart_r && same_flow && !victim.next_valid) begin
-      flow_state.busy        = 1'b0;
-      flow_state.prev_finish = victim.finish;
-      flow_state.prev_epoch  = i_vt_removed_epoch;
-      flow_state.prev_valid  = 1'b1;
-    end
-  end
-
-  assign new_flow               = admit_r && !flow_state.busy;
-  assign appended               = admit_r && flow_state.busy;
-
-  assign o_vt_stamp_class       = cand_r.class_id;
-  assign o_vt_stamp_prev_finish = flow_state.prev_finish;
-  assign o_vt_stamp_prev_epoch  = flow_state.prev_epoch;
-  assign o_vt_stamp_prev_valid  = flow_state.prev_valid;
-  assign o_vt_stamp_product     = cand_r.product;
-  assign o_vt_removed_class     = removal_class_r;
-
-  // Push out the admitted packet when it became the head of the victim class
-  always_comb begin
-    logic zone;
-    zone = 1'b0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (removal_class_r == class_id_t'(c)) begin
-        zone = i_vt_zone[c];
-      end
-    end
-    admitted_pushout = pushout_r && new_flow && (cand_r.class_id == removal_class_r) &&
-        (!victim_valid || (rel(i_vt_stamp_position, zone) < rel(victim.position, zone)));
-  end
-
-  assign removed = phase_b && (depart_r || pushout_r) && !admitted_pushout && victim_valid;
-  assign merge_admitted = pushout_r && appended && same_flow;
-  assign continues = victim.next_valid || merge_admitted;
-
-  // An append right behind the removed head joins the restamp, because the head's finisher
-  // already added its product to the restamped finish time.
-  assign append_merged = appended && same_flow && (depart_r || pushout_r) &&
-      (!victim.next_valid || !victim.after_valid);
-
-  // Class empties after its removal
-  always_comb begin
-    removal_count_r = '0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (removal_class_r == class_id_t'(c)) begin
-        removal_count_r = class_count_r[c];
-      end
-    end
-  end
-
-  always_comb begin
-    removal_count = removal_count_r;
-    if (pushout_r && new_flow && (cand_r.class_id == removal_class_r) && !admitted_pushout) begin
-      removal_count = removal_count + 1'b1;
-    end
-    class_empty = admitted_pushout ? (removal_count == '0) :
-        ((removal_count == class_count_t'(1)) && !continues);
-  end
-
-  // Step 1 never meets the pushout of an admitted packet, so it is decided on its own
-  assign o_vt_step1_valid  = phase_b && depart_r && victim_valid;
-  assign o_vt_step1_class  = removal_class_r;
-  assign o_vt_step1_finish = victim.finish;
-  assign o_vt_step1_empty  = (removal_count_r == class_count_t'(1)) && !victim.next_valid;
-  assign o_vt_step3_valid  = phase_b && pushout_r && (removed || admitted_pushout);
-  assign o_vt_step3_class  = removal_class_r;
-  assign o_vt_step3_finish = admitted_pushout ? i_vt_stamp_finish : victim.finish;
-  assign o_vt_step3_empty  = class_empty;
-
-  // Allocate a descriptor, reusing the removed one when the list is empty
-  assign reuse             = admit_r && !admitted_pushout && i_free_empty;
-  assign alloc_desc        = reuse ? victim.head_desc : i_free_head;
-
-  assign o_free_pop        = phase_b && admit_r && !admitted_pushout && !i_free_empty;
-  assign o_free_push       = removed && !reuse;
-  assign o_free_push_desc  = victim.head_desc;
-
-  assign o_desc_wr_en      = phase_b && admit_r && !admitted_pushout;
-  assign o_desc_wr_addr    = alloc_desc;
-  assign o_desc_wr_data    = '{handle: cand_r.handle, length: cand_r.length, due: cand_r.due};
-
-  // Link the appended packet, and clear the link of a removed packet a cycle later
-  always_comb begin
-    o_link_wr_en   = phase_b && appended;
-    o_link_wr_addr = flow_state.tail;
-    o_link_wr_data = '{valid: 1'b1, next: alloc_desc, product: cand_r.product};
-    if (phase_a && invalidate_r) begin
-      o_link_wr_en   = 1'b1;
-      o_link_wr_addr = invalidate_desc_r;
-      o_link_wr_data = '0;
-    end
-  end
-
-  // Write the admitted flow state, and an idle flow a cycle later
-  always_comb begin
-    o_state_wr_en = phase_b && admit_r;
-    o_state_wr_flow = cand_r.flow;
-    o_state_wr_data = flow_state;
-    o_state_wr_data.busy = 1'b1;
-    o_state_wr_data.tail = alloc_desc;
-    if (admitted_pushout) begin
-      o_state_wr_data             = '0;
-      o_state_wr_data.prev_finish = i_vt_stamp_finish;
-      o_state_wr_data.prev_epoch  = i_vt_removed_epoch;
-      o_state_wr_data.prev_valid  = 1'b1;
-    end
-    if (phase_a && idle_write_r) begin
-      o_state_wr_en   = 1'b1;
-      o_state_wr_flow = idle_flow_r;
-      o_state_wr_data = idle_state_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      idle_write_r <= 1'b0;
-      invalidate_r <= 1'b0;
-    end else if (phase_b) begin
-      idle_write_r <= removed && !continues && !(admit_r && same_flow);
-      invalidate_r <= removed;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (phase_b) begin
-      idle_flow_r              <= victim.flow;
-      idle_state_r             <= '0;
-      idle_state_r.prev_finish <= victim.finish;
-      idle_state_r.prev_epoch  <= i_vt_removed_epoch;
-      idle_state_r.prev_valid  <= 1'b1;
-      invalidate_desc_r        <= victim.head_desc;
-    end
-  end
-
-  // Restamp of the removed flow from the finish times formed ahead
-  always_comb begin
-    finish_t   next_finish;
-    position_t next_position;
-    next_finish   = '0;
-    next_position = '0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (removal_class_r == class_id_t'(c)) begin
-        next_finish   = chain_finish[c];
-        next_position = chain_position[c];
-      end
-    end
-    restamp_entry       = '0;
-    restamp_entry.flow  = victim.flow;
-    restamp_entry.ready = 1'b1;
-    if (victim.next_valid) begin
-      restamp_entry.position      = victim.next_position;
-      restamp_entry.finish        = victim.next_finish;
-      restamp_entry.head_desc     = victim.next_desc;
-      restamp_entry.handle        = i_desc_rd_data.handle;
-      restamp_entry.length        = i_desc_rd_data.length;
-      restamp_entry.due           = i_desc_rd_data.due;
-      restamp_entry.next_valid    = victim.after_valid || append_merged;
-      restamp_entry.next_desc     = victim.after_valid ? victim.after_desc : alloc_desc;
-      restamp_entry.next_product  = victim.after_valid ? victim.after_product : cand_r.product;
-      restamp_entry.next_finished = 1'b1;
-      restamp_entry.next_finish   = next_finish;
-      restamp_entry.next_placed   = 1'b1;
-      restamp_entry.next_position = next_position;
-      if (victim.after_valid) begin
-        restamp_entry.after_valid   = i_link_rd_data.valid;
-        restamp_entry.after_desc    = i_link_rd_data.next;
-        restamp_entry.after_product = i_link_rd_data.product;
-      end
-    end else begin
-      // The pushed-out head leaves the packet appended in this slot, whose bucket is found
-      // here from the finish time formed in the decision cycle.
-      restamp_entry.position  = next_position;
-      restamp_entry.finish    = next_finish;
-      restamp_entry.head_desc = alloc_desc;
-      restamp_entry.length    = cand_r.length;
-      restamp_entry.handle    = cand_r.handle;
-      restamp_entry.due       = cand_r.due;
-    end
-  end
-
-  assign restamp_insert = '{
-          valid: removed && continues,
-          restamp: 1'b1,
-          class_id: removal_class_r,
-          position: restamp_entry.position,
-          flow : victim.flow,
-          finish: restamp_entry.finish,
-          head_desc: restamp_entry.head_desc,
-          empty: 1'b0
-      };
-
-  // Stamp of the newly backlogged flow
-  always_comb begin
-    stamp_entry           = '0;
-    stamp_entry.flow      = cand_r.flow;
-    stamp_entry.position  = i_vt_stamp_position;
-    stamp_entry.finish    = i_vt_stamp_finish;
-    stamp_entry.ready     = 1'b1;
-    stamp_entry.head_desc = alloc_desc;
-    stamp_entry.handle    = cand_r.handle;
-    stamp_entry.length    = cand_r.length;
-    stamp_entry.due       = cand_r.due;
-  end
-
-  assign stamp_insert = '{
-          valid: phase_b && new_flow && !admitted_pushout,
-          restamp: 1'b0,
-          class_id: cand_r.class_id,
-          position: i_vt_stamp_position,
-          flow : cand_r.flow,
-          finish: i_vt_stamp_finish,
-          head_desc: alloc_desc,
-          empty: 1'b0
-      };
+  // Apply the slot
+  sqm_departure_apply #(
+      .NUM_CLASSES     (NUM_CLASSES),
+      .BUCKETS_PER_ZONE(BUCKETS_PER_ZONE)
+  ) u_apply (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_phase_a             (phase_a),
+      .i_phase_b             (phase_b),
+      .i_depart              (depart_r),
+      .i_pushout             (pushout_r),
+      .i_admit               (admit_r),
+      .i_invalid             (invalid_r),
+      .i_threshold           (threshold_r),
+      .i_removal_class       (removal_class_r),
+      .i_cand                (cand_r),
+      .i_head                (head),
+      .i_head_valid          (head_valid),
+      .i_chain_finish        (chain_finish),
+      .i_chain_position      (chain_position),
+      .i_zone                (i_vt_zone),
+      .o_victim_valid        (victim_valid),
+      .o_removed             (removed),
+      .o_admitted_pushout    (admitted_pushout),
+      .o_reuse               (reuse),
+      .o_vt_step1_valid      (o_vt_step1_valid),
+      .o_vt_step1_class      (o_vt_step1_class),
+      .o_vt_step1_finish     (o_vt_step1_finish),
+      .o_vt_step1_empty      (o_vt_step1_empty),
+      .o_vt_stamp_class      (o_vt_stamp_class),
+      .o_vt_stamp_prev_finish(o_vt_stamp_prev_finish),
+      .o_vt_stamp_prev_epoch (o_vt_stamp_prev_epoch),
+      .o_vt_stamp_prev_valid (o_vt_stamp_prev_valid),
+      .o_vt_stamp_product    (o_vt_stamp_product),
+      .i_vt_stamp_finish     (i_vt_stamp_finish),
+      .i_vt_stamp_position   (i_vt_stamp_position),
+      .o_vt_step3_valid      (o_vt_step3_valid),
+      .o_vt_step3_class      (o_vt_step3_class),
+      .o_vt_step3_finish     (o_vt_step3_finish),
+      .o_vt_step3_empty      (o_vt_step3_empty),
+      .o_vt_removed_class    (o_vt_removed_class),
+      .i_vt_removed_epoch    (i_vt_removed_epoch),
+      .i_state_rd_data       (i_state_rd_data),
+      .o_state_wr_en         (o_state_wr_en),
+      .o_state_wr_flow       (o_state_wr_flow),
+      .o_state_wr_data       (o_state_wr_data),
+      .i_desc_rd_data        (i_desc_rd_data),
+      .o_desc_wr_en          (o_desc_wr_en),
+      .o_desc_wr_addr        (o_desc_wr_addr),
+      .o_desc_wr_data        (o_desc_wr_data),
+      .i_link_rd_data        (i_link_rd_data),
+      .o_link_wr_en          (o_link_wr_en),
+      .o_link_wr_addr        (o_link_wr_addr),
+      .o_link_wr_data        (o_link_wr_data),
+      .o_free_pop            (o_free_pop),
+      .o_free_push           (o_free_push),
+      .o_free_push_desc      (o_free_push_desc),
+      .i_free_head           (i_free_head),
+      .i_free_empty          (i_free_empty),
+      .o_restamp_insert      (restamp_insert),
+      .o_restamp_entry       (restamp_entry),
+      .o_stamp_insert        (stamp_insert),
+      .o_stamp_entry         (stamp_entry),
+      .o_removed_empties     (removed_empties),
+      .o_removal_position    (removal_position),
+      .o_remove              (remove),
+      .o_restart             (restart),
+      .o_append_valid        (append_valid),
+      .o_append              (append),
+      .o_append_done         (append_done),
+      .o_alloc_desc          (alloc_desc),
+      .o_class_count         (class_count_r),
+      .o_class_count_nxt     (class_count_nxt),
+      .o_removed_valid       (o_removed_valid),
+      .o_removed_class       (o_removed_class),
+      .o_removed_cells       (o_removed_cells),
+      .o_invalid_valid       (o_invalid_valid),
+      .o_invalid_desc        (o_invalid_desc),
+      .o_pushout_valid       (o_pushout_valid),
+      .o_pushout_desc        (o_pushout_desc),
+      .o_events              (o_events),
+      .o_tx_entry_valid      (tx_entry_valid),
+      .o_tx_entry            (tx_entry)
+  );
 
   // Bucket tables of the inserts and walker reads
-  assign removed_empties = removed && victim.is_last;
-
   sqm_walker #(
       .BUCKETS_PER_ZONE(BUCKETS_PER_ZONE)
   ) u_walker (
@@ -834,7 +602,7 @@ module sqm_departure
       .i_stamp_entry      (stamp_entry),
       .i_removed_empties  (removed_empties),
       .i_removal_class    (removal_class_r),
-      .i_removal_position (victim.position),
+      .i_removal_position (removal_position),
       .o_ins              (ins),
       .o_insert_entry     (insert_entry),
       .o_set_valid        (o_set_valid),
@@ -875,250 +643,14 @@ module sqm_departure
       .o_first_flow       (first_flow)
   );
 
-  // Deliver the fetch and the found bucket to their class
+  // Route the inserts to their class
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      fetch_valid[c] = phase_b && fetch_r.valid && (fetch_r.class_id == class_id_t'(c));
-      first_valid[c] = phase_b && first_r && (first_class_r == class_id_t'(c));
-    end
-  end
-
-  // Fill fetched entries with their descriptors and products
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walker_fill_r <= '0;
-    end else if (phase_b) begin
-      walker_fill_r <= fetch_r;
-    end else begin
-      walker_fill_r.valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (phase_b) begin
-      walker_finish_r <= i_tq_rd_data.finish;
-    end
-  end
-
-  assign walker_fill = '{flow : walker_fill_r.flow, head: i_desc_rd_data, next: i_link_rd_data};
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      fill_valid[c] = phase_a && walker_fill_r.valid && (walker_fill_r.class_id == class_id_t'(c));
-    end
-  end
-
-  // Read the packet after the next one of a fetched entry
-  assign after_read = phase_a && walker_fill_r.valid && i_link_rd_data.valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      after_tag_r <= '0;
-    end else begin
-      after_tag_r <= '{
-          valid: after_read,
-          class_id: walker_fill_r.class_id,
-          flow : walker_fill_r.flow,
-          next_desc: i_link_rd_data.next
-      };
-    end
-  end
-
-  assign after_fill = '{
-          flow : after_tag_r.flow,
-          next_desc: after_tag_r.next_desc,
-          after: i_wlink_rd_data
-      };
-
-  // Form the next finish time of a fetched entry: add in phase B, bucket in phase A
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walker_step_r.tag <= '0;
-      walker_sum_r.tag  <= '0;
-    end else begin
-      walker_step_r.tag <= '{
-          valid: after_read,
-          class_id: walker_fill_r.class_id,
-          flow : walker_fill_r.flow,
-          next_desc: i_link_rd_data.next
-      };
-      walker_sum_r.tag <= walker_step_r.tag;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    walker_step_r.base   <= walker_finish_r;
-    walker_step_r.addend <= i_link_rd_data.product;
-    walker_sum_r.finish  <= walker_sum;
-  end
-
-  assign walker_sum = walker_step_r.base + FIN_W'(walker_step_r.addend);
-  assign finish_write = '{
-          flow : walker_step_r.tag.flow,
-          next_desc: walker_step_r.tag.next_desc,
-          finish: walker_sum
-      };
-
-  // Form the next finish time of an append to a held head: add in phase B, bucket in phase A
-  always_comb begin
-    append_hit_cand  = 1'b0;
-    append_base_cand = '0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (i_cand.class_id == class_id_t'(c)) begin
-        append_hit_cand  = i_cand.valid && append_hit[c];
-        append_base_cand = append_base[c];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      append_step_r.valid <= 1'b0;
-      append_sum_r.tag    <= '0;
-    end else if (phase_a) begin
-      append_step_r.valid <= append_hit_cand;
-      append_sum_r.tag.valid <= 1'b0;
-    end else if (phase_b) begin
-      append_sum_r.tag <= '{
-          valid: append_step_r.valid && appended && !(same_flow && (depart_r || pushout_r)),
-          class_id: append_step_r.class_id,
-          flow : append_step_r.flow,
-          next_desc: alloc_desc
-      };
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (phase_a) begin
-      append_step_r.class_id <= i_cand.class_id;
-      append_step_r.flow     <= i_cand.flow;
-      append_step_r.base     <= append_base_cand;
-    end
-    if (phase_b) begin
-      append_sum_r.finish <= append_step_r.base + FIN_W'(cand_r.product);
-    end
-  end
-
-  // Place the walker sum and the append sum in their class
-  always_comb begin
-    shift_t walker_shift;
-    shift_t append_shift;
-    walker_shift = '0;
-    append_shift = '0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (walker_sum_r.tag.class_id == class_id_t'(c)) begin
-        walker_shift = i_bucket_shift[c];
-      end
-      if (append_sum_r.tag.class_id == class_id_t'(c)) begin
-        append_shift = i_bucket_shift[c];
-      end
-    end
-    place_write[0] = '{
-        flow : walker_sum_r.tag.flow,
-        next_desc: walker_sum_r.tag.next_desc,
-        finish: walker_sum_r.finish,
-        position: position_of(walker_sum_r.finish, walker_shift, BUCKET_W)
-    };
-    place_write[1] = '{
-        flow : append_sum_r.tag.flow,
-        next_desc: append_sum_r.tag.next_desc,
-        finish: append_sum_r.finish,
-        position: position_of(append_sum_r.finish, append_shift, BUCKET_W)
-    };
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      after_fill_valid[c] = after_tag_r.valid && (after_tag_r.class_id == class_id_t'(c));
-      finish_valid[c] = walker_step_r.tag.valid && (walker_step_r.tag.class_id == class_id_t'(c));
-      place_valid[c][0] = walker_sum_r.tag.valid && (walker_sum_r.tag.class_id == class_id_t'(c));
-      place_valid[c][1] = phase_a && append_sum_r.tag.valid &&
-          (append_sum_r.tag.class_id == class_id_t'(c));
-    end
-  end
-
-  // Apply the slot to the windows
-  always_comb begin
-    append = '{flow : cand_r.flow, desc: alloc_desc, product: cand_r.product};
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      remove[c] = removed && (removal_class_r == class_id_t'(c));
-      restart[c] = phase_b && (o_vt_step1_valid || o_vt_step3_valid) && class_empty &&
-          (removal_class_r == class_id_t'(c));
       for (int n = 0; n < 2; n++) begin
         insert_valid[c][n] = phase_b && ins[n].valid && (ins[n].class_id == class_id_t'(c));
       end
-      append_valid[c] = phase_b && appended && !append_merged &&
-          (cand_r.class_id == class_id_t'(c));
     end
   end
-
-  // Count backlogged flows per class
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      class_count_nxt[c] = class_count_r[c] +
-          class_count_t'(stamp_insert.valid && (cand_r.class_id == class_id_t'(c))) -
-          class_count_t'(removed && !continues && (removal_class_r == class_id_t'(c)));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        class_count_r[c] <= '0;
-      end
-    end else if (phase_b) begin
-      class_count_r <= class_count_nxt;
-    end
-  end
-
-  // Report the removal and the discards
-  assign o_removed_valid = removed || (phase_b && admitted_pushout);
-  assign o_removed_class = removal_class_r;
-  assign o_removed_cells = admitted_pushout ? cand_r.cells : length_cells(victim.length);
-
-  assign o_invalid_valid = phase_b && invalid_r;
-  assign o_invalid_desc = '{
-          handle: cand_r.handle,
-          length: cand_r.length,
-          flow : cand_r.flow,
-          class_id: cand_r.class_id,
-          reason: cand_r.reason
-      };
-  assign o_pushout_valid = phase_b && pushout_r && (removed || admitted_pushout);
-
-  always_comb begin
-    o_pushout_desc = '{
-        handle: victim.handle,
-        length: victim.length,
-        flow : victim.flow,
-        class_id: removal_class_r,
-        reason: threshold_r ? REASON_PUSHOUT_THRESHOLD : REASON_PUSHOUT_FULL
-    };
-    if (admitted_pushout) begin
-      o_pushout_desc.handle = cand_r.handle;
-      o_pushout_desc.length = cand_r.length;
-      o_pushout_desc.flow   = cand_r.flow;
-    end
-  end
-
-  always_comb begin
-    o_events                = '0;
-    o_events.admit          = phase_b && admit_r;
-    o_events.admit_class    = cand_r.class_id;
-    o_events.depart         = phase_b && depart_r && removed;
-    o_events.depart_class   = removal_class_r;
-    o_events.pushout        = o_pushout_valid;
-    o_events.pushout_class  = removal_class_r;
-    o_events.invalid        = o_invalid_valid;
-    o_events.invalid_class  = cand_r.class_id;
-    o_events.invalid_reason = cand_r.reason;
-  end
-
-  // Transmit queue and credits
-  assign tx_entry = '{
-          handle: victim.handle,
-          length: victim.length,
-          flow : victim.flow,
-          class_id: removal_class_r,
-          reason: REASON_PUSHOUT_FULL
-      };
 
   sqm_departure_tx u_tx (
       .i_clk        (i_clk),
@@ -1126,7 +658,7 @@ module sqm_departure
       .i_phase_b    (phase_b),
       .i_depart     (depart),
       .o_credit     (tx_credit),
-      .i_entry_valid(depart_r && removed),
+      .i_entry_valid(tx_entry_valid),
       .i_entry      (tx_entry),
       .o_tx_valid   (o_tx_valid),
       .i_tx_ready   (i_tx_ready),
@@ -1176,23 +708,6 @@ module sqm_departure
   a_desc_reads :
   assert property (p_desc_reads);
 
-  property p_slot_writes;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (!o_desc_wr_en || phase_b) && (!o_link_wr_en || (phase_b ? appended : invalidate_r)) &&
-      (!o_state_wr_en || (phase_b ? admit_r : idle_write_r)) &&
-      1'b1;
-  endproperty
-  a_slot_writes :
-  assert property (p_slot_writes);
-
-  // Check the bucket first table is read only for a found bucket
-  property p_first_single;
-    @(posedge i_clk) disable iff (!i_rst_n) o_first_rd_en |-> i_result_valid;
-  endproperty
-  a_first_single :
-  assert property (p_first_single);
-
-
   // Check a removal always finds its head
   property p_removal_head;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -1200,13 +715,6 @@ module sqm_departure
   endproperty
   a_removal_head :
   assert property (p_removal_head);
-
-  // Check the next packet of a removed head has its finish time and bucket
-  property p_restamp_ready;
-    @(posedge i_clk) disable iff (!i_rst_n) (removed && victim.next_valid) |-> victim.next_placed;
-  endproperty
-  a_restamp_ready :
-  assert property (p_restamp_ready);
 
   // Check the admission takes a candidate only to admit or discard it
   property p_take;
@@ -1221,15 +729,6 @@ module sqm_departure
   endproperty
   a_reuse :
   assert property (p_reuse);
-
-  // Check search results arrive in phase A
-  property p_result_phase;
-    @(posedge i_clk) disable iff (!i_rst_n) i_result_valid |-> phase_a;
-  endproperty
-  a_result_phase :
-  assert property (p_result_phase);
-
-
 
 `endif
 

@@ -30,6 +30,8 @@ prep -top conservation_proof
 ../../rtl/sqm_head_window.sv
 ../../rtl/sqm_walker.sv
 ../../rtl/sqm_departure_tx.sv
+../../rtl/sqm_departure_fetch.sv
+../../rtl/sqm_departure_apply.sv
 ../../rtl/sqm_departure.sv
 ../../rtl/sqm_pushout.sv
 ../../rtl/sqm_top.sv

@@ -1,0 +1,493 @@
+// Removal, admission and stamps applied in phase B
+
+module sqm_departure_apply
+  import sqm_pkg::*;
+  import sqm_departure_pkg::*;
+#(
+    parameter  int unsigned NUM_CLASSES      = 8,
+    parameter  int unsigned BUCKETS_PER_ZONE = 4096,
+    localparam int unsigned BUCKET_W         = $clog2(BUCKETS_PER_ZONE),
+    localparam int unsigned CLASS_COUNT_W    = FLOW_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_phase_a,
+    input logic i_phase_b,
+
+    // Decision of the slot
+    input logic      i_depart,
+    input logic      i_pushout,
+    input logic      i_admit,
+    input logic      i_invalid,
+    input logic      i_threshold,
+    input class_id_t i_removal_class,
+    // The valid and invalid flags of the candidate are decided in phase A.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input adm_cand_t i_cand,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Heads and finish times formed ahead
+    // Only some fields of the held heads are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  window_entry_t i_head            [NUM_CLASSES],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          i_head_valid      [NUM_CLASSES],
+    input  finish_t       i_chain_finish    [NUM_CLASSES],
+    input  position_t     i_chain_position  [NUM_CLASSES],
+    input  logic          i_zone            [NUM_CLASSES],
+    output logic          o_victim_valid,
+    output logic          o_removed,
+    output logic          o_admitted_pushout,
+    output logic          o_reuse,
+
+    // Virtual time
+    output logic      o_vt_step1_valid,
+    output class_id_t o_vt_step1_class,
+    output finish_t   o_vt_step1_finish,
+    output logic      o_vt_step1_empty,
+    output class_id_t o_vt_stamp_class,
+    output finish_t   o_vt_stamp_prev_finish,
+    output epoch_t    o_vt_stamp_prev_epoch,
+    output logic      o_vt_stamp_prev_valid,
+    output product_t  o_vt_stamp_product,
+    input  finish_t   i_vt_stamp_finish,
+    input  position_t i_vt_stamp_position,
+    output logic      o_vt_step3_valid,
+    output class_id_t o_vt_step3_class,
+    output finish_t   o_vt_step3_finish,
+    output logic      o_vt_step3_empty,
+    output class_id_t o_vt_removed_class,
+    input  epoch_t    i_vt_removed_epoch,
+
+    // Queue memory
+    input  flow_state_t i_state_rd_data,
+    output logic        o_state_wr_en,
+    output flow_id_t    o_state_wr_flow,
+    output flow_state_t o_state_wr_data,
+    input  desc_t       i_desc_rd_data,
+    output logic        o_desc_wr_en,
+    output desc_id_t    o_desc_wr_addr,
+    output desc_t       o_desc_wr_data,
+    input  desc_link_t  i_link_rd_data,
+    output logic        o_link_wr_en,
+    output desc_id_t    o_link_wr_addr,
+    output desc_link_t  o_link_wr_data,
+    output logic        o_free_pop,
+    output logic        o_free_push,
+    output desc_id_t    o_free_push_desc,
+    input  desc_id_t    i_free_head,
+    input  logic        i_free_empty,
+
+    // Inserts and window updates
+    output insert_t                           o_restamp_insert,
+    output window_entry_t                     o_restamp_entry,
+    output insert_t                           o_stamp_insert,
+    output window_entry_t                     o_stamp_entry,
+    output logic                              o_removed_empties,
+    output position_t                         o_removal_position,
+    output logic                              o_remove          [NUM_CLASSES],
+    output logic                              o_restart         [NUM_CLASSES],
+    output logic                              o_append_valid    [NUM_CLASSES],
+    output append_t                           o_append,
+    output logic                              o_append_done,
+    output desc_id_t                          o_alloc_desc,
+    output logic          [CLASS_COUNT_W-1:0] o_class_count     [NUM_CLASSES],
+    output logic          [CLASS_COUNT_W-1:0] o_class_count_nxt [NUM_CLASSES],
+
+    // Removal, discards and counters
+    output logic         o_removed_valid,
+    output class_id_t    o_removed_class,
+    output cells_t       o_removed_cells,
+    output logic         o_invalid_valid,
+    output out_desc_t    o_invalid_desc,
+    output logic         o_pushout_valid,
+    output out_desc_t    o_pushout_desc,
+    output slot_events_t o_events,
+    output logic         o_tx_entry_valid,
+    output out_desc_t    o_tx_entry
+);
+
+  localparam int unsigned REL_W = BUCKET_W + 1;
+
+  typedef logic [REL_W-1:0] rel_t;
+  typedef logic [CLASS_COUNT_W-1:0] class_count_t;
+
+  // Only some fields of the removed head are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  window_entry_t victim;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          victim_valid;
+  flow_state_t   flow_state;
+  logic          same_flow;
+  logic          new_flow;
+  logic          appended;
+  logic          admitted_pushout;
+  logic          removed;
+  logic          merge_admitted;
+  logic          continues;
+  logic          append_merged;
+  logic          class_empty;
+  class_count_t  removal_count;
+  class_count_t  removal_count_r;
+  class_count_t  class_count_r     [NUM_CLASSES];
+  class_count_t  class_count_nxt   [NUM_CLASSES];
+  logic          reuse;
+  desc_id_t      alloc_desc;
+  logic          idle_write_r;
+  flow_id_t      idle_flow_r;
+  flow_state_t   idle_state_r;
+  logic          invalidate_r;
+  desc_id_t      invalidate_desc_r;
+
+  // Order of a position in the zone order of a class
+  function automatic rel_t rel(input position_t position, input logic zone);
+    return {position.zone != zone, position.bucket[BUCKET_W-1:0]};
+  endfunction
+
+  // Merge the removal of step 1 into the state of the admitted flow
+  always_comb begin
+    victim       = '0;
+    victim_valid = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (i_removal_class == class_id_t'(c)) begin
+        victim       = i_head[c];
+        victim_valid = i_head_valid[c];
+      end
+    end
+    flow_state = i_state_rd_data;
+    same_flow  = victim_valid && (victim.flow == i_cand.flow);
+    if (i_depart && same_flow && !victim.next_valid) begin
+      flow_state.busy        = 1'b0;
+      flow_state.prev_finish = victim.finish;
+      flow_state.prev_epoch  = i_vt_removed_epoch;
+      flow_state.prev_valid  = 1'b1;
+    end
+  end
+
+  assign new_flow               = i_admit && !flow_state.busy;
+  assign appended               = i_admit && flow_state.busy;
+
+  assign o_vt_stamp_class       = i_cand.class_id;
+  assign o_vt_stamp_prev_finish = flow_state.prev_finish;
+  assign o_vt_stamp_prev_epoch  = flow_state.prev_epoch;
+  assign o_vt_stamp_prev_valid  = flow_state.prev_valid;
+  assign o_vt_stamp_product     = i_cand.product;
+  assign o_vt_removed_class     = i_removal_class;
+
+  // Push out the admitted packet when it became the head of the victim class
+  always_comb begin
+    logic zone;
+    zone = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (i_removal_class == class_id_t'(c)) begin
+        zone = i_zone[c];
+      end
+    end
+    admitted_pushout = i_pushout && new_flow && (i_cand.class_id == i_removal_class) &&
+        (!victim_valid || (rel(i_vt_stamp_position, zone) < rel(victim.position, zone)));
+  end
+
+  assign removed = i_phase_b && (i_depart || i_pushout) && !admitted_pushout && victim_valid;
+  assign merge_admitted = i_pushout && appended && same_flow;
+  assign continues = victim.next_valid || merge_admitted;
+
+  // An append right behind the removed head joins the restamp, because the head's finisher
+  // already added its product to the restamped finish time.
+  assign append_merged = appended && same_flow && (i_depart || i_pushout) &&
+      (!victim.next_valid || !victim.after_valid);
+
+  // Class empties after its removal
+  always_comb begin
+    removal_count_r = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (i_removal_class == class_id_t'(c)) begin
+        removal_count_r = class_count_r[c];
+      end
+    end
+  end
+
+  always_comb begin
+    removal_count = removal_count_r;
+    if (i_pushout && new_flow && (i_cand.class_id == i_removal_class) && !admitted_pushout) begin
+      removal_count = removal_count + 1'b1;
+    end
+    class_empty = admitted_pushout ? (removal_count == '0) :
+        ((removal_count == class_count_t'(1)) && !continues);
+  end
+
+  // Step 1 never meets the pushout of an admitted packet, so it is decided on its own
+  assign o_vt_step1_valid  = i_phase_b && i_depart && victim_valid;
+  assign o_vt_step1_class  = i_removal_class;
+  assign o_vt_step1_finish = victim.finish;
+  assign o_vt_step1_empty  = (removal_count_r == class_count_t'(1)) && !victim.next_valid;
+  assign o_vt_step3_valid  = i_phase_b && i_pushout && (removed || admitted_pushout);
+  assign o_vt_step3_class  = i_removal_class;
+  assign o_vt_step3_finish = admitted_pushout ? i_vt_stamp_finish : victim.finish;
+  assign o_vt_step3_empty  = class_empty;
+
+  // Allocate a descriptor, reusing the removed one when the list is empty
+  assign reuse             = i_admit && !admitted_pushout && i_free_empty;
+  assign alloc_desc        = reuse ? victim.head_desc : i_free_head;
+
+  assign o_free_pop        = i_phase_b && i_admit && !admitted_pushout && !i_free_empty;
+  assign o_free_push       = removed && !reuse;
+  assign o_free_push_desc  = victim.head_desc;
+
+  assign o_desc_wr_en      = i_phase_b && i_admit && !admitted_pushout;
+  assign o_desc_wr_addr    = alloc_desc;
+  assign o_desc_wr_data    = '{handle: i_cand.handle, length: i_cand.length, due: i_cand.due};
+
+  // Link the appended packet, and clear the link of a removed packet a cycle later
+  always_comb begin
+    o_link_wr_en   = i_phase_b && appended;
+    o_link_wr_addr = flow_state.tail;
+    o_link_wr_data = '{valid: 1'b1, next: alloc_desc, product: i_cand.product};
+    if (i_phase_a && invalidate_r) begin
+      o_link_wr_en   = 1'b1;
+      o_link_wr_addr = invalidate_desc_r;
+      o_link_wr_data = '0;
+    end
+  end
+
+  // Write the admitted flow state, and an idle flow a cycle later
+  always_comb begin
+    o_state_wr_en = i_phase_b && i_admit;
+    o_state_wr_flow = i_cand.flow;
+    o_state_wr_data = flow_state;
+    o_state_wr_data.busy = 1'b1;
+    o_state_wr_data.tail = alloc_desc;
+    if (admitted_pushout) begin
+      o_state_wr_data             = '0;
+      o_state_wr_data.prev_finish = i_vt_stamp_finish;
+      o_state_wr_data.prev_epoch  = i_vt_removed_epoch;
+      o_state_wr_data.prev_valid  = 1'b1;
+    end
+    if (i_phase_a && idle_write_r) begin
+      o_state_wr_en   = 1'b1;
+      o_state_wr_flow = idle_flow_r;
+      o_state_wr_data = idle_state_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_write_r <= 1'b0;
+      invalidate_r <= 1'b0;
+    end else if (i_phase_b) begin
+      idle_write_r <= removed && !continues && !(i_admit && same_flow);
+      invalidate_r <= removed;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_phase_b) begin
+      idle_flow_r              <= victim.flow;
+      idle_state_r             <= '0;
+      idle_state_r.prev_finish <= victim.finish;
+      idle_state_r.prev_epoch  <= i_vt_removed_epoch;
+      idle_state_r.prev_valid  <= 1'b1;
+      invalidate_desc_r        <= victim.head_desc;
+    end
+  end
+
+  // Restamp of the removed flow from the finish times formed ahead
+  always_comb begin
+    finish_t   next_finish;
+    position_t next_position;
+    next_finish   = '0;
+    next_position = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (i_removal_class == class_id_t'(c)) begin
+        next_finish   = i_chain_finish[c];
+        next_position = i_chain_position[c];
+      end
+    end
+    o_restamp_entry       = '0;
+    o_restamp_entry.flow  = victim.flow;
+    o_restamp_entry.ready = 1'b1;
+    if (victim.next_valid) begin
+      o_restamp_entry.position      = victim.next_position;
+      o_restamp_entry.finish        = victim.next_finish;
+      o_restamp_entry.head_desc     = victim.next_desc;
+      o_restamp_entry.handle        = i_desc_rd_data.handle;
+      o_restamp_entry.length        = i_desc_rd_data.length;
+      o_restamp_entry.due           = i_desc_rd_data.due;
+      o_restamp_entry.next_valid    = victim.after_valid || append_merged;
+      o_restamp_entry.next_desc     = victim.after_valid ? victim.after_desc : alloc_desc;
+      o_restamp_entry.next_product  = victim.after_valid ? victim.after_product : i_cand.product;
+      o_restamp_entry.next_finished = 1'b1;
+      o_restamp_entry.next_finish   = next_finish;
+      o_restamp_entry.next_placed   = 1'b1;
+      o_restamp_entry.next_position = next_position;
+      if (victim.after_valid) begin
+        o_restamp_entry.after_valid   = i_link_rd_data.valid;
+        o_restamp_entry.after_desc    = i_link_rd_data.next;
+        o_restamp_entry.after_product = i_link_rd_data.product;
+      end
+    end else begin
+      // The pushed-out head leaves the packet appended in this slot, whose bucket is found
+      // here from the finish time formed in the decision cycle.
+      o_restamp_entry.position  = next_position;
+      o_restamp_entry.finish    = next_finish;
+      o_restamp_entry.head_desc = alloc_desc;
+      o_restamp_entry.length    = i_cand.length;
+      o_restamp_entry.handle    = i_cand.handle;
+      o_restamp_entry.due       = i_cand.due;
+    end
+  end
+
+  assign o_restamp_insert = '{
+          valid: removed && continues,
+          restamp: 1'b1,
+          class_id: i_removal_class,
+          position: o_restamp_entry.position,
+          flow : victim.flow,
+          finish: o_restamp_entry.finish,
+          head_desc: o_restamp_entry.head_desc,
+          empty: 1'b0
+      };
+
+  // Stamp of the newly backlogged flow
+  always_comb begin
+    o_stamp_entry           = '0;
+    o_stamp_entry.flow      = i_cand.flow;
+    o_stamp_entry.position  = i_vt_stamp_position;
+    o_stamp_entry.finish    = i_vt_stamp_finish;
+    o_stamp_entry.ready     = 1'b1;
+    o_stamp_entry.head_desc = alloc_desc;
+    o_stamp_entry.handle    = i_cand.handle;
+    o_stamp_entry.length    = i_cand.length;
+    o_stamp_entry.due       = i_cand.due;
+  end
+
+  assign o_stamp_insert = '{
+          valid: i_phase_b && new_flow && !admitted_pushout,
+          restamp: 1'b0,
+          class_id: i_cand.class_id,
+          position: i_vt_stamp_position,
+          flow : i_cand.flow,
+          finish: i_vt_stamp_finish,
+          head_desc: alloc_desc,
+          empty: 1'b0
+      };
+
+  // Report what the removal leaves in its bucket
+  assign o_removed_empties = removed && victim.is_last;
+  assign o_removal_position = victim.position;
+
+
+  // Apply the slot to the windows
+  always_comb begin
+    o_append = '{flow : i_cand.flow, desc: alloc_desc, product: i_cand.product};
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      o_remove[c] = removed && (i_removal_class == class_id_t'(c));
+      o_restart[c] = i_phase_b && (o_vt_step1_valid || o_vt_step3_valid) && class_empty &&
+          (i_removal_class == class_id_t'(c));
+      o_append_valid[c] = i_phase_b && appended && !append_merged &&
+          (i_cand.class_id == class_id_t'(c));
+    end
+  end
+
+  // Count backlogged flows per class
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_count_nxt[c] = class_count_r[c] +
+          class_count_t'(o_stamp_insert.valid && (i_cand.class_id == class_id_t'(c))) -
+          class_count_t'(removed && !continues && (i_removal_class == class_id_t'(c)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        class_count_r[c] <= '0;
+      end
+    end else if (i_phase_b) begin
+      class_count_r <= class_count_nxt;
+    end
+  end
+
+  // Report the removal and the discards
+  assign o_removed_valid = removed || (i_phase_b && admitted_pushout);
+  assign o_removed_class = i_removal_class;
+  assign o_removed_cells = admitted_pushout ? i_cand.cells : length_cells(victim.length);
+
+  assign o_invalid_valid = i_phase_b && i_invalid;
+  assign o_invalid_desc = '{
+          handle: i_cand.handle,
+          length: i_cand.length,
+          flow : i_cand.flow,
+          class_id: i_cand.class_id,
+          reason: i_cand.reason
+      };
+  assign o_pushout_valid = i_phase_b && i_pushout && (removed || admitted_pushout);
+
+  always_comb begin
+    o_pushout_desc = '{
+        handle: victim.handle,
+        length: victim.length,
+        flow : victim.flow,
+        class_id: i_removal_class,
+        reason: i_threshold ? REASON_PUSHOUT_THRESHOLD : REASON_PUSHOUT_FULL
+    };
+    if (admitted_pushout) begin
+      o_pushout_desc.handle = i_cand.handle;
+      o_pushout_desc.length = i_cand.length;
+      o_pushout_desc.flow   = i_cand.flow;
+    end
+  end
+
+  always_comb begin
+    o_events                = '0;
+    o_events.admit          = i_phase_b && i_admit;
+    o_events.admit_class    = i_cand.class_id;
+    o_events.depart         = i_phase_b && i_depart && removed;
+    o_events.depart_class   = i_removal_class;
+    o_events.pushout        = o_pushout_valid;
+    o_events.pushout_class  = i_removal_class;
+    o_events.invalid        = o_invalid_valid;
+    o_events.invalid_class  = i_cand.class_id;
+    o_events.invalid_reason = i_cand.reason;
+  end
+
+  // Transmit entry of a departure
+  assign o_tx_entry_valid = i_depart && removed;
+  assign o_tx_entry = '{
+          handle: victim.handle,
+          length: victim.length,
+          flow : victim.flow,
+          class_id: i_removal_class,
+          reason: REASON_PUSHOUT_FULL
+      };
+
+  assign o_victim_valid = victim_valid;
+  assign o_removed = removed;
+  assign o_admitted_pushout = admitted_pushout;
+  assign o_reuse = reuse;
+  assign o_alloc_desc = alloc_desc;
+  assign o_class_count = class_count_r;
+  assign o_class_count_nxt = class_count_nxt;
+  assign o_append_done = appended && !(same_flow && (i_depart || i_pushout));
+
+`ifndef SYNTHESIS
+
+  // Check the table writes of the slot
+  property p_slot_writes;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (!o_desc_wr_en || i_phase_b) && (!o_link_wr_en || (i_phase_b ? appended : invalidate_r)) &&
+      (!o_state_wr_en || (i_phase_b ? i_admit : idle_write_r)) &&
+      1'b1;
+  endproperty
+  a_slot_writes :
+  assert property (p_slot_writes);
+
+  // Check the next packet of a removed head has its finish time and bucket
+  property p_restamp_ready;
+    @(posedge i_clk) disable iff (!i_rst_n) (removed && victim.next_valid) |-> victim.next_placed;
+  endproperty
+  a_restamp_ready :
+  assert property (p_restamp_ready);
+
+`endif
+
+endmodule
