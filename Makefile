@@ -126,6 +126,14 @@ coverage: check-filelist
 mutants: check-filelist
 	scripts/mutants/run.py --jobs $$(nproc) --timeout 1500
 
-# Synthesize and time the default build (outside CI)
+# Synthesize and time a build, or one unit as top with its default parameters
+# (outside CI), for example make synth UNIT=sqm_admission or make synth BUILD=min
+BUILD ?= default
+UNIT ?=
+SYNTH_TOP := $(or $(UNIT),$(TOP))
+SYNTH_DIR := $(BUILD_DIR)/synth/$(if $(UNIT),$(UNIT),$(TOP)$(if $(filter-out default,$(BUILD)),_$(BUILD)))
+
 synth: check-filelist
-	syn/run_synth.sh $(BUILD_DIR)/synth $(PARAMS_default)
+	@test -n "$(filter $(BUILD),$(BUILDS))" || { echo "FAIL: BUILD must be one of $(BUILDS)"; exit 1; }
+	@test -z "$(UNIT)" -o "$(BUILD)" = default || { echo "FAIL: a unit is synthesized with its default parameters only"; exit 1; }
+	syn/run_synth.sh $(SYNTH_DIR) $(SYNTH_TOP) $(if $(UNIT),,$(PARAMS_$(BUILD)))

@@ -1,7 +1,8 @@
 # Slushy-QM on ASAP7
 
-# SQM_SRC is the copy of the repository that the run works from
-export DESIGN_NAME = sqm_top
+# SQM_SRC is the copy of the repository that the run works from, SQM_TOP the
+# module synthesized as top (sqm_top or one unit)
+export DESIGN_NAME = $(SQM_TOP)
 export DESIGN_NICKNAME = sqm
 export PLATFORM = asap7
 
@@ -12,11 +13,11 @@ export VERILOG_TOP_PARAMS = $(SQM_TOP_PARAMS)
 # Front end
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 0
 
-# Empty the RAM wrappers and keep them as black boxes
+# Empty the RAM wrappers and keep the units of sqm_top as modules of their own
 export VERILOG_DEFINES = -DSQM_RAM_BLACKBOX
-export SYNTH_CANONICALIZE_TCL = $(SQM_SRC)/syn/blackbox_rams.tcl
+export SYNTH_CANONICALIZE_TCL = $(SQM_SRC)/syn/canonicalize.tcl
+export SYNTH_HIERARCHICAL = 0
 
 # Corners
 export CORNER = WC

@@ -1,7 +1,5 @@
 # Slushy-QM timing constraints
 
-current_design sqm_top
-
 # Core clock, 384 MHz
 set clk_name core_clock
 set clk_port_name i_clk

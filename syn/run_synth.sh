@@ -1,30 +1,32 @@
 #!/usr/bin/env bash
 # Synthesis and timing on ASAP7
 #
-# Usage: run_synth.sh WORK_DIR NAME=VALUE...
+# Usage: run_synth.sh WORK_DIR TOP [NAME=VALUE...]
 set -euo pipefail
 
 work=$(realpath -m "$1")
-shift
+top=$2
+shift 2
 root=$(cd "$(dirname "$0")/.." && pwd)
-top=sqm_top
+time_limit=${SYNTH_TIME_LIMIT:-3600}
 
 # Check the flow and its tools
 if [[ -z ${FLOW_HOME:-} || ! -f $FLOW_HOME/Makefile ]]; then
   echo "FAIL: FLOW_HOME does not point to the OpenROAD flow"
   exit 1
 fi
-for tool in yosys openroad sta python3; do
+for tool in yosys sta python3 timeout; do
   command -v "$tool" >/dev/null || { echo "FAIL: $tool is not installed"; exit 1; }
 done
 
 # Copy the sources, so that edits during the run stay out of it
 echo "copying rtl/ and syn/ to $work/src"
-rm -rf "$work/src" "$work/results" "$work/logs" "$work/reports" "$work/objects"
+rm -rf "$work"
 mkdir -p "$work/src"
 cp -r "$root/rtl" "$root/syn" "$work/src/"
 
 # Turn NAME=VALUE into the flow's parameter list
+overrides="$*"
 params=""
 for param in "$@"; do
   params+="${param%%=*} ${param#*=} "
@@ -32,49 +34,83 @@ done
 
 export TMPDIR=/tmp
 export SQM_SRC=$work/src
+export SQM_TOP=$top
 export SQM_TOP_PARAMS=$params
 orfs=(make --no-print-directory -C "$work" -f "$FLOW_HOME/Makefile"
-  DESIGN_CONFIG="$work/src/syn/config.mk" WORK_HOME="$work" NUM_CORES="$(nproc)")
+  DESIGN_CONFIG="$work/src/syn/config.mk" WORK_HOME="$work" NUM_CORES=2)
 results=$work/results/asap7/sqm/base
 objects=$work/objects/asap7/sqm/base
 reports=$work/reports/asap7/sqm/base
 logs=$work/logs/asap7/sqm/base
 
-# Synthesize with the flow's Yosys script
-echo "synthesizing $top with $params"
+# Synthesize with the flow's Yosys scripts
+echo "synthesizing $top ${overrides:-with its default parameters}, log in $logs"
 start=$SECONDS
-"${orfs[@]}" "$results/1_2_yosys.v"
-echo "synthesis took $((SECONDS - start)) s"
+status=0
+timeout "$time_limit" "${orfs[@]}" "$results/1_2_yosys.v" >"$work/flow.log" 2>&1 || status=$?
+if ((status == 124)); then
+  echo "FAIL: synthesis did not finish within $time_limit s"
+  exit 1
+elif ((status != 0)); then
+  tail -n 20 "$work/flow.log"
+  echo "FAIL: synthesis stopped, see $work/flow.log"
+  exit 1
+fi
+synth_time=$((SECONDS - start))
+echo "synthesis took $synth_time s"
 
 # Model the RAM black boxes
-python3 "$root/syn/ram_liberty.py" "$objects/ram_blackboxes.v" "$work/ram_blackboxes.lib"
-
-# Time the netlist at the slow corner
 libs=$("${orfs[@]}" print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 [[ -n $libs ]] || { echo "FAIL: the flow gave no Liberty files"; exit 1; }
-start=$SECONDS
-STA_LIBS="$libs $work/ram_blackboxes.lib" STA_NETLIST=$results/1_2_yosys.v STA_TOP=$top \
-  STA_SDC=$work/src/syn/constraint.sdc STA_FAILING=$work/failing_endpoints.txt \
-  sta -no_init -no_splash -exit "$root/syn/sta.tcl" 2>&1 | tee "$work/sta.log"
-echo "timing took $((SECONDS - start)) s"
+if grep -q '^module sqm_ram_' "$objects/ram_blackboxes.v"; then
+  python3 "$root/syn/ram_liberty.py" "$objects/ram_blackboxes.v" "$work/ram_blackboxes.lib"
+  libs+=" $work/ram_blackboxes.lib"
+else
+  echo "no RAM black box in $top"
+fi
 
-# Summarize
-stat=$reports/synth_stat.txt
-failing=$(grep -c '(VIOLATED)' "$work/failing_endpoints.txt" || true)
-{
-  echo "Synthesis and timing of $top ($params) on ASAP7 at the WC corner"
-  echo
-  echo "Cells"
-  grep -E 'cells$|Chip area' "$stat" || { echo "FAIL: no cell count in $stat"; exit 1; }
-  echo
-  echo "RAM black boxes"
-  grep -E '^\s+[0-9]+\s+.*sqm_ram_' "$stat" || echo "  none listed in $stat"
-  echo
-  echo "Timing at $(sed -n 's/^set clk_period //p' "$work/src/syn/constraint.sdc") ps"
-  grep -E '^(worst slack|tns)' "$work/sta.log" || { echo "FAIL: no slack in $work/sta.log"; exit 1; }
-  echo "failing setup endpoints $failing"
-  echo
-  sed -n '/^== Worst setup endpoints/,/^== Worst setup paths/p' "$work/sta.log" | sed '$d'
-  sed -n '/^== Worst setup paths/,/^== Failing setup endpoints/p' "$work/sta.log" | sed '$d'
-} >"$work/report.txt"
-cat "$work/report.txt"
+# Time the netlist at the slow corner
+echo "timing $top at the slow corner"
+start=$SECONDS
+report=$work/report.txt
+STA_LIBS=$libs STA_NETLIST=$results/1_2_yosys.v STA_TOP=$top \
+  STA_SDC=$work/src/syn/constraint.sdc STA_REPORT=$report \
+  timeout "$time_limit" sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$work/sta.log" 2>&1 \
+  || { tail -n 20 "$work/sta.log"; echo "FAIL: timing stopped, see $work/sta.log"; exit 1; }
+sta_time=$((SECONDS - start))
+echo "timing took $sta_time s"
+
+# Check that every section of the report is there
+for section in Summary Units "Worst setup paths" "Constraint checks" "Worst path in full"; do
+  grep -qx "== $section" "$report" || { echo "FAIL: $report has no section $section"; exit 1; }
+done
+
+# Check the cell count against the flow's own statistics
+stat_cells=$(awk '/^=== design hierarchy ===/ { hierarchy = 1 }
+  / cells$/ { cells = $1 } END { print cells }' "$reports/synth_stat.txt")
+sta_cells=$(awk '$1 == "cells" { cells = $2 } $1 == "RAM" { rams = $4 } END { print cells + rams }' "$report")
+if [[ -z $stat_cells || $stat_cells != "$sta_cells" ]]; then
+  echo "FAIL: the flow counts ${stat_cells:-no} cells and the timing netlist $sta_cells"
+  exit 1
+fi
+
+# Print the summary
+sed -i "1i Synthesis and timing of $top${overrides:+ ($overrides)} on ASAP7 at the WC corner\\
+synthesis $synth_time s, timing $sta_time s\\
+" "$report"
+sed -n '/^== Units/,/^$/p' "$report"
+sed -n '/^== Summary/,/^$/p' "$report"
+echo "report in $report"
+
+# Fail on negative setup slack or constraint problems
+slack=$(awk '$1 == "worst" && $2 == "setup" { print $4 }' "$report")
+[[ $slack =~ ^-?[0-9]+\.[0-9]$ ]] || { echo "FAIL: no worst setup slack in $report"; exit 1; }
+if ! sed -n '/^== Constraint checks/{n;p}' "$report" | grep -qx none; then
+  echo "FAIL: $top has constraint problems, see $report"
+  exit 1
+fi
+if [[ $slack == -* ]]; then
+  echo "FAIL: $top misses timing by $slack ps"
+  exit 1
+fi
+echo "PASS: $top meets timing with $slack ps to spare"

@@ -1,20 +1,66 @@
 # Synthesis
 
 `make synth` synthesizes the default build (16,384 flows, 16,384 cells, 4 delay
-classes, 4,096 buckets per zone) with the stock OpenROAD flow on ASAP7 and times
-the netlist with OpenSTA at the slow corner (WC, 0.63 V, 100 C) at 384 MHz
-(2,604 ps). You need `FLOW_HOME` pointing to the flow. The run copies `rtl/`
-and `syn/` into `build/synth/src` first, so you can go on editing while it runs.
+classes, 4,096 buckets per zone) with the stock OpenROAD flow's Yosys scripts on
+ASAP7 and times the netlist with OpenSTA at the slow corner (WC, 0.63 V, 100 C)
+at 384 MHz (2,604 ps). You need `FLOW_HOME` pointing to the flow. The run copies
+`rtl/` and `syn/` into its build folder first, so you can go on editing while it
+runs.
 
-| File | Contents |
+## Running
+
+| Command | What is synthesized | Report |
+|---|---|---|
+| `make synth` | `sqm_top`, default build | `build/synth/sqm_top/report.txt` |
+| `make synth BUILD=min` | `sqm_top`, minimum build | `build/synth/sqm_top_min/report.txt` |
+| `make synth UNIT=sqm_admission` | one unit as top, with its default parameters | `build/synth/sqm_admission/report.txt` |
+
+Any module of `rtl/sqm.f` can be given as `UNIT`, and the unit runs use the
+same clock and port delays as the block. A unit takes from a few seconds to a
+few minutes. Each run prints the unit table and the summary at the end, and the
+flow's own logs and reports stay in the run's folder (`flow.log`, `sta.log`,
+`logs/`, `reports/`).
+
+The target fails when:
+
+* the worst setup slack is negative,
+* `check_setup` reports an unclocked register, an unconstrained endpoint or a
+  combinational loop,
+* a section of the report is missing, or the cell count of the timed netlist
+  differs from the flow's statistics,
+* a cell has no Liberty model,
+* synthesis or timing runs longer than `SYNTH_TIME_LIMIT` seconds (3,600 by
+  default).
+
+## Reading the report
+
+| Section | Contents |
 |---|---|
-| `config.mk` | flow settings: slang front end, `-noabc`, WC corner, RAM black boxes |
-| `constraint.sdc` | clock, port delays, drive and load |
-| `blackbox_rams.tcl` | turns every RAM wrapper into a black box during synthesis |
-| `ram_liberty.py` | writes a Liberty timing model for the black boxes |
-| `sta.tcl` | OpenSTA reports |
-| `run_synth.sh` | runs the steps above and writes `build/synth/report.txt` |
-| `elab.tcl` | Yosys checks of `make elab` |
+| Summary | worst setup slack, failing setup endpoints, worst hold slack, cells, cell area and RAM black boxes of the whole run |
+| Units | cells, area, RAM black boxes, endpoints, failing endpoints, worst setup slack and its endpoint for each unit |
+| Worst setup paths | the ten worst endpoints, each with its slack, start point, end point and the units that its path crosses in order |
+| Constraint checks | what `check_setup -verbose` printed, or `none` |
+| Worst path in full | the worst setup path, with fanout, load and slew |
+
+Every unit instantiated by `sqm_top` is kept as a module of its own, and its
+submodules are flattened into it. A unit's row counts the cells inside it and
+the paths that end at its registers and RAM inputs. The `sqm_top` row holds the
+logic at the top level itself, and the `outputs` row holds the paths that end
+at output ports. Areas are in square micrometres, slacks in picoseconds.
+
+In a unit run the unit's ports get the port delays of the block (see Port
+timing), which assumes that every neighbouring unit registers its side. A path
+that really runs from a register in one unit through logic in another shows up
+in a unit run as an input-to-output path with 20 % of the period. Treat such
+paths with care and confirm them in the full run, which times them whole.
+
+## Port timing
+
+The environment is assumed to register every port. An input settles between
+50 ps and 40 % of the period after the clock edge. An output must be valid 40 %
+of the period before the next edge and held for 50 ps after it. Inputs are
+driven by a `BUFx2` cell, and every output drives 4 fF. The constraints contain
+no timing exception.
 
 ## RAM black boxes
 
@@ -38,16 +84,21 @@ macros, because the PDK has no macro of the full-size depths:
 A real memory of 16,384 words is slower than these macros, so treat the slack
 of paths that start or end at a RAM as optimistic by that difference.
 
-## Port timing
+## Files
 
-The environment is assumed to register every port. An input settles between
-50 ps and 40 % of the period after the clock edge. An output must be valid
-40 % of the period before the next edge and held for 50 ps after it. Inputs are
-driven by a `BUFx2` cell, and every output drives 4 fF.
+| File | Contents |
+|---|---|
+| `config.mk` | flow settings: slang front end, `-noabc`, WC corner, RAM black boxes |
+| `constraint.sdc` | clock, port delays, drive and load |
+| `canonicalize.tcl` | turns every RAM wrapper into a black box and keeps the units as modules |
+| `ram_liberty.py` | writes a Liberty timing model for the black boxes |
+| `sta.tcl` | OpenSTA timing and the report |
+| `run_synth.sh` | runs the steps above and checks the report |
+| `elab.tcl` | Yosys checks of `make elab` |
 
 ## What the timing covers
 
 The netlist comes straight from synthesis, so the clock is ideal and wires have
-no load. The flow's ABC mapping buffers high-fanout nets, but the reset tree
-and the clock tree are only built at placement, so the reported slack is an
-early estimate. Layout (`make pnr`) is not part of this flow yet.
+no load. The flow's ABC mapping buffers high-fanout nets, but the clock tree is
+only built at placement, so the reported slack is an early estimate. Layout
+(`make pnr`) is not part of this flow yet.
