@@ -86,8 +86,8 @@ for section in Summary Units "Worst setup paths" "Constraint checks" "Worst path
 done
 
 # Check the cell count against the flow's own statistics
-stat_cells=$(awk '/^=== design hierarchy ===/ { hierarchy = 1 }
-  / cells$/ { cells = $1 } END { print cells }' "$reports/synth_stat.txt")
+# The last count of the statistics is the one that includes the submodules.
+stat_cells=$(awk '/ cells$/ { cells = $1 } END { print cells }' "$reports/synth_stat.txt")
 sta_cells=$(awk '$1 == "cells" { cells = $2 } $1 == "RAM" { rams = $4 } END { print cells + rams }' "$report")
 if [[ -z $stat_cells || $stat_cells != "$sta_cells" ]]; then
   echo "FAIL: the flow counts ${stat_cells:-no} cells and the timing netlist $sta_cells"
