@@ -29,7 +29,7 @@ The target fails when:
 * a section of the report is missing, or the cell count of the timed netlist
   differs from the flow's statistics,
 * a cell has no Liberty model,
-* synthesis or timing runs longer than `SYNTH_TIME_LIMIT` seconds (3,600 by
+* synthesis or timing runs longer than `SYNTH_TIME_LIMIT` seconds (7,200 by
   default).
 
 ## Reading the report
