@@ -20,8 +20,7 @@ Units
      - load meters, loss-weight divider, CNT, deficits, priority and victim
        class of a discard
    * - ``sqm_virtual_time``
-     - per-class V, Z and E, the 14 x 25 multipliers, stamps of newly
-       backlogged flows and restamps, bucket and zone of a finish time
+     - per-class V, Z and E, stamps of newly backlogged flows
    * - ``sqm_calendar``
      - per-class bucket bitmaps of both zones with three levels of 16-way
        summaries, masked first-set search
@@ -29,8 +28,19 @@ Units
      - every table in RAM behind the wrappers, write-to-read forwarding,
        free-descriptor list, initialization sweep, slot phase
    * - ``sqm_departure``
-     - per-class head windows and the walker that refills them, EDD choice,
-       transmit queue and credits, removal of a class head
+     - decision of the slot, per-class head windows (``sqm_head_window``),
+       EDD choice (``sqm_edd``), transmit queue and credits
+       (``sqm_departure_tx``), table reads
+   * - ``sqm_departure_fetch``
+     - walker fetches and calendar searches, descriptor data of fetched
+       entries, next finish times of fetched entries and appends
+   * - ``sqm_departure_apply``
+     - phase-B effects of the slot: removal, restamp, admission, stamps of
+       new flows, table writes of the flow state, descriptors and links,
+       counts of backlogged flows, discard entries and counters
+   * - ``sqm_walker``
+     - order of the inserts, calendar sets and clears, table writes of the
+       inserts, walker reads that the writes of the last slot have not reached
    * - ``sqm_pushout``
      - discard queue and credits, pushout and invalid-descriptor entries
    * - ``sqm_regs``
@@ -51,10 +61,11 @@ Slot phase
 
 Phase A decides the slot:
 
-1. ``sqm_departure`` computes the EDD keys of the class heads in its windows
-   and picks the departure when a transmit credit is free. It drives the
-   step-1 removal (valid, class, cells, loss priority) and, per class,
-   whether the class still holds packets after step 1.
+1. ``sqm_departure`` picks the departure when a transmit credit is free. The
+   EDD keys of the class heads were formed and registered in the phase B
+   before, so the choice is one level of compares (see Earliest due date).
+   It drives the step-1 removal (valid, class, one-hot class, cells) and,
+   per class, whether the class still holds packets after step 1.
 2. ``sqm_admission`` decides from the step-1 result whether the candidate at
    the head of the input queue is admitted, discarded as invalid or held. It
    then decides whether a full or threshold discard is due and asks
@@ -63,13 +74,57 @@ Phase A decides the slot:
    when step 1 removed nothing.
 
 Every decision is registered at the end of phase A. Phase B applies it.
-``sqm_virtual_time`` updates the class state and computes the restamp of the
-removed flow and the stamp of a newly backlogged flow. ``sqm_departure``
-places both inserts into the head windows (or leaves them to the walker) and
-resolves the case where the admitted packet is the new head of the victim
-class. The RAM writes of the slot are issued from phase B on. Forwarding in
+``sqm_virtual_time`` updates the class state. The removed flow is restamped
+from a finish time and bucket that its window entry already holds, and
+``sqm_departure`` places it into its head window by compares of bucket
+positions. A flow that becomes backlogged in slot k is stamped over phase B
+of slot k and phase A of slot k + 1, and it is inserted in phase B of slot
+k + 1, so it can be a head from slot k + 2 (``VISIBLE_LATENCY``). The RAM
+writes of the slot are issued from phase B on. Forwarding in
 ``sqm_queue_mem`` makes every write of slot k visible to every read issued
 from ``S(k + 1)`` on.
+
+Earliest due date
+-----------------
+
+In phase B of slot k - 1, ``sqm_edd`` forms the key
+``clamp(signed32(due - now(k)), -2^30, 2^30 - 1)`` of every head that can
+stand in slot k: the held head and the entry behind it of each class, and the
+two inserts of the cycle. ``sqm_head_window`` tells which of them stands at
+its head after the cycle, and the chosen key is registered. The clamp needs
+only the two top bits of the difference. ``now(k)`` is the counter's value in
+the next cycle, which ``sqm_top`` decodes from the APB access, so a counter
+write that completes in phase B is already in the keys. In phase A, 28 comparators (at
+eight classes) compare every pair of registered keys, the lower class number
+winning a tie, and a class wins when it beats every other class with a
+visible head.
+
+Stamps of new flows
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - phase B of slot k
+     - read flow state merged with step 1, both sums ``Fp + L w`` and
+       ``V + L w`` and the distance ``Fp - V``, with V after step 1
+   * - phase A of slot k + 1
+     - choice of the base, bucket and zone of the finish time
+   * - phase B of slot k + 1
+     - frontier compare and insert into the head window, calendar set
+   * - slot k + 2
+     - the flow can be a head, table writes of the insert
+
+Until it is inserted, the flow counts toward its class, so the class does not
+restart under it, but it is not in the window. An admission to the flow in
+slot k + 1 is recorded as the next packet of the inserted entry, and its
+finish time is added to the stamp in phase B of slot k + 1.
+
+``sqm_top`` runs a discard only when a class has a visible head, and a
+threshold discard only when a low-loss-priority class has one. The loss
+calibration takes the visible heads as its eligible classes.
 
 Interfaces between units
 ------------------------
@@ -93,10 +148,15 @@ Phase-A decision
      - From
      - To
      - Meaning
-   * - ``step1_valid``, ``step1_class``, ``step1_cells``
+   * - ``step1_valid``, ``step1_class``, ``step1_cells``, ``step1_onehot``
      - departure
      - admission
      - step-1 departure of this slot
+   * - ``head_visible[c]``, ``head_cells[c]``, ``tx_credit``
+     - departure
+     - admission
+     - registered at the end of the phase B before: class c has a visible
+       head, the cells of that head, a transmit credit is free
    * - ``nonempty_after_step1[c]``
      - departure
      - admission
@@ -176,8 +236,13 @@ build.
      - 66
    * - descriptor link
      - descriptor
-     - next descriptor of the flow, its length and a valid bit
-     - 29
+     - next descriptor of the flow, the product of its length and weight, and
+       a valid bit
+     - 54
+   * - descriptor link (walker copy)
+     - descriptor
+     - the same, written identically, for the walker
+     - 54
    * - free list
      - position
      - free descriptor numbers
@@ -216,17 +281,20 @@ removed.
      - Reads
      - Writes
    * - flow configuration
-     - admission lookup, walker fetch (APB in idle cycles)
+     - admission lookup (APB in idle cycles)
      - APB, sweep
    * - flow state
      - admission append or stamp, APB check
      - admission, removal
    * - descriptor
-     - walker fetch, next-packet prefetch
+     - walker fetch, head data of the restamp
      - admission
    * - descriptor link
-     - walker fetch, next-packet prefetch
-     - admission append
+     - walker fetch, packet after the next one of the restamp
+     - admission append, removal clear
+   * - descriptor link (walker copy)
+     - packet after the next one of a fetched entry
+     - admission append, removal clear
    * - free list
      - admission allocate
      - removal return
@@ -251,14 +319,57 @@ Head windows
 
 Each class keeps a window of ``HEAD_WINDOW_DEPTH`` entries in schedule order.
 An entry carries the flow, its finish time, bucket and zone, the head packet
-(descriptor, handle, length, due time), the next packet of the flow when it is
-known (descriptor, handle, length, due time and the product of its length
-and the flow's weight), and whether the flow is the last of its bucket. The
-walker fetches entries in schedule order: it follows the timing queue link of
-the last fetched flow while that flow is not the bucket's last, and otherwise
-searches the calendar from the next bucket. A fetch determines the flow's
-successor before the entry can be removed, so the walker never resumes from a
-removed flow.
+(descriptor, handle, length, due time), whether the flow is the last of its
+bucket, and two following packets of the flow when they are known:
+
+* the next packet, with its finish time and its bucket and zone computed
+  ahead;
+* the packet after it, with the product of its length and weight.
+
+The product of every packet is computed once at admission and travels with
+the packet in the descriptor link table, so the core has no multiplier and
+never reads the flow configuration. A restamp therefore needs no add and no
+bucket in the removal's cycle. The removed head is replaced by its next
+packet, whose bucket is compared in parallel with every held entry. In the
+phase A before, each window adds the product of the packet after the next one
+to the next finish time of its head, and the bucket of that sum is formed in
+phase B, so the restamped entry leaves the removal with its own next packet
+complete. The link read in phase A of the removal brings the packet after
+that. One flow alone in its class can be removed in every slot this way.
+
+The following packets of other entries are completed off the slot loop:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Next packet
+     - Packet after it
+   * - walker fetch
+     - link of the head, finish time added in phase B and bucket formed in
+       phase A of the next slot
+     - link of the next packet from the walker copy of the link table
+   * - admission to a held flow
+     - the admitted packet, finish time added in phase B and bucket formed in
+       the next phase A
+     - the admitted packet, when the next one is known
+   * - restamp
+     - the packet after the removed head's next one, completed by the head's
+       finisher
+     - link read in phase A of the removal
+
+An admission right behind a removed head (the same flow in step 1 and step 2,
+or step 2 and step 3) is added by the head's finisher in the decision cycle,
+which already takes the candidate's product when the head has no packet after
+its next one. When a pushed-out head has no next packet, the admitted packet
+becomes the new head, and its bucket is formed in phase B from the sum of the
+decision cycle.
+
+The walker fetches entries in schedule order: it follows the timing queue
+link of the last fetched flow while that flow is not the bucket's last, and
+otherwise searches the calendar from the next bucket. A fetch determines the
+flow's successor before the entry can be removed, so the walker never
+resumes from a removed flow.
 
 The window and the fetches in flight form the frontier of the class. An
 insert before the frontier's end is placed into the window at its position.
@@ -269,14 +380,14 @@ tables and the calendar. An append to the bucket of an entry that the walker
 has already found to be the bucket's last lands right behind it, so it is
 placed into the window and clears that entry's last flag.
 
-The admission candidate carries the product of the packet but not the weight.
-``sqm_departure`` therefore keeps a short queue of looked-up weights that runs
-in step with the input queue, so that a newly backlogged flow's window entry
-has the weight for its restamps. A flow-table write of a weight is also sent
-to every held entry and fetch in flight of that flow, and their products of
-the next packet are computed again.
-
-An insert's table writes are issued in the slot after its stamp, the first
-insert in phase A and the second in phase B. The walker does one table fetch
-and one calendar search per slot, shared by every class, and serves first the
-class that holds the fewest entries.
+An insert's table writes are issued in the slot after its insert, the first
+insert in phase A and the second in phase B. The flow stamped in the last slot
+is always the first insert, and the restamp of the slot the second. A
+pushout restamps its flow in a slot that can also stamp an admitted flow of
+the same class, whose insert comes a slot later. When both land in one
+bucket, the admitted flow goes first, as in the slot order. The window places
+it before the restamp, and ``sqm_walker`` gives it the restamp's phase-B
+table write and writes the restamp behind it in the next phase A, or drops
+that write when the restamp was removed again in between. The
+walker does one table fetch and one calendar search per slot, shared by every
+class, and serves first the class that holds the fewest entries.

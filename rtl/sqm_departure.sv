@@ -206,7 +206,10 @@ module sqm_departure
   logic                               head_valid          [NUM_CLASSES];
   window_entry_t                      head                [NUM_CLASSES];
   logic                               head_valid_next     [NUM_CLASSES];
-  due_t                               head_due_next       [NUM_CLASSES];
+  logic          [               3:0] head_source         [NUM_CLASSES];
+  due_t                               head_due            [NUM_CLASSES];
+  due_t                               second_due          [NUM_CLASSES];
+  due_t                               insert_due          [          2];
   logic                               key_valid           [NUM_CLASSES];
   logic          [WINDOW_COUNT_W-1:0] window_count        [NUM_CLASSES];
 
@@ -227,7 +230,10 @@ module sqm_departure
   length_t                            departing_length;
   logic                               departing_next;
   class_count_t                       class_count_r       [NUM_CLASSES];
-  class_count_t                       class_count_nxt     [NUM_CLASSES];
+  class_count_t                       window_flows        [NUM_CLASSES];
+  logic                               pending_valid;
+  class_id_t                          pending_class;
+  flow_id_t                           pending_flow;
 
   logic                               fetch_any;
   flow_id_t                           fetch_next_flow;
@@ -255,7 +261,6 @@ module sqm_departure
   // Phase B effects
   logic                               victim_valid;
   logic                               removed;
-  logic                               admitted_pushout;
   logic                               reuse;
   desc_id_t                           alloc_desc;
   logic                               append_done;
@@ -266,6 +271,7 @@ module sqm_departure
   insert_t                            ins                 [          2];
   logic                               removed_empties;
   position_t                          removal_position;
+  flow_id_t                           removal_flow;
 
   assign phase_a = i_init_done && !i_slot_phase;
   assign phase_b = i_init_done && i_slot_phase;
@@ -314,7 +320,7 @@ module sqm_departure
         .o_append_base     (append_base[c]),
         .i_remove          (remove[c]),
         .i_restart         (restart[c]),
-        .i_flows           (class_count_nxt[c]),
+        .i_flows           (window_flows[c]),
         .i_insert_valid    (insert_valid[c]),
         .i_insert          (insert_entry),
         .i_append_valid    (append_valid[c]),
@@ -322,7 +328,8 @@ module sqm_departure
         .o_head_valid      (head_valid[c]),
         .o_head            (head[c]),
         .o_head_valid_next (head_valid_next[c]),
-        .o_head_due_next   (head_due_next[c]),
+        .o_head_source     (head_source[c]),
+        .o_second_due      (second_due[c]),
         .o_count           (window_count[c])
     );
     assign o_head_visible[c] = key_valid[c];
@@ -330,6 +337,15 @@ module sqm_departure
   end
 
   // Choose the departure by earliest due date
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      head_due[c] = head[c].due;
+    end
+    for (int n = 0; n < 2; n++) begin
+      insert_due[n] = insert_entry[n].due;
+    end
+  end
+
   sqm_edd #(
       .NUM_CLASSES(NUM_CLASSES)
   ) u_edd (
@@ -337,7 +353,10 @@ module sqm_departure
       .i_rst_n          (i_rst_n),
       .i_load           (phase_b),
       .i_head_valid_next(head_valid_next),
-      .i_head_due_next  (head_due_next),
+      .i_head_source    (head_source),
+      .i_head_due       (head_due),
+      .i_second_due     (second_due),
+      .i_insert_due     (insert_due),
       .i_now_next       (i_cycle_next),
       .o_head_valid     (key_valid),
       .o_valid          (edd_valid),
@@ -447,6 +466,9 @@ module sqm_departure
       .i_append_hit         (append_hit),
       .i_append_base        (append_base),
       .i_append_done        (append_done),
+      .i_pending_valid      (pending_valid),
+      .i_pending_flow       (pending_flow),
+      .i_pending_finish     (i_vt_stamp_finish),
       .i_append_desc        (alloc_desc),
       .o_fill_valid         (fill_valid),
       .o_fill               (walker_fill),
@@ -503,8 +525,7 @@ module sqm_departure
 
   // Apply the slot
   sqm_departure_apply #(
-      .NUM_CLASSES     (NUM_CLASSES),
-      .BUCKETS_PER_ZONE(BUCKETS_PER_ZONE)
+      .NUM_CLASSES(NUM_CLASSES)
   ) u_apply (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
@@ -521,10 +542,8 @@ module sqm_departure
       .i_head_valid          (head_valid),
       .i_chain_finish        (chain_finish),
       .i_chain_position      (chain_position),
-      .i_zone                (i_vt_zone),
       .o_victim_valid        (victim_valid),
       .o_removed             (removed),
-      .o_admitted_pushout    (admitted_pushout),
       .o_reuse               (reuse),
       .o_vt_step1_valid      (o_vt_step1_valid),
       .o_vt_step1_class      (o_vt_step1_class),
@@ -566,6 +585,7 @@ module sqm_departure
       .o_stamp_entry         (stamp_entry),
       .o_removed_empties     (removed_empties),
       .o_removal_position    (removal_position),
+      .o_removal_flow        (removal_flow),
       .o_remove              (remove),
       .o_restart             (restart),
       .o_append_valid        (append_valid),
@@ -573,7 +593,10 @@ module sqm_departure
       .o_append_done         (append_done),
       .o_alloc_desc          (alloc_desc),
       .o_class_count         (class_count_r),
-      .o_class_count_nxt     (class_count_nxt),
+      .o_window_flows        (window_flows),
+      .o_pending_valid       (pending_valid),
+      .o_pending_class       (pending_class),
+      .o_pending_flow        (pending_flow),
       .o_removed_valid       (o_removed_valid),
       .o_removed_class       (o_removed_class),
       .o_removed_cells       (o_removed_cells),
@@ -595,11 +618,12 @@ module sqm_departure
       .i_init_done        (i_init_done),
       .i_phase_a          (phase_a),
       .i_phase_b          (phase_b),
-      .i_pushout          (pushout_r),
       .i_restamp_insert   (restamp_insert),
       .i_restamp_entry    (restamp_entry),
       .i_stamp_insert     (stamp_insert),
       .i_stamp_entry      (stamp_entry),
+      .i_removed          (removed),
+      .i_removal_flow     (removal_flow),
       .i_removed_empties  (removed_empties),
       .i_removal_class    (removal_class_r),
       .i_removal_position (removal_position),
@@ -676,13 +700,26 @@ module sqm_departure
     assert property (p_key_head);
   end
 
-  // Check every class holding packets shows its head at the start of a slot
+  // Check every class holding a visible flow shows its head at the start of a slot
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_head_check
     property p_head_present;
-      @(posedge i_clk) disable iff (!i_rst_n) (phase_a && (class_count_r[c] != '0)) |-> head_valid[c];
+      @(posedge i_clk) disable iff (!i_rst_n)
+      (phase_a && ((class_count_r[c] - class_count_t'(pending_valid && (pending_class == class_id_t'(c)))) != '0)) |->
+        head_valid[c];
     endproperty
     a_head_present :
     assert property (p_head_present);
+  end
+
+  // Check a decision names only a class with a visible head
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_visible_check
+    property p_visible_decision;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      ((depart && (edd_class == class_id_t'(c))) || (pushout && (i_victim_class == class_id_t'(c))))
+        |-> key_valid[c];
+    endproperty
+    a_visible_decision :
+    assert property (p_visible_decision);
   end
 
   // Check each table port against its slot budget of two reads and two writes
@@ -710,8 +747,7 @@ module sqm_departure
 
   // Check a removal always finds its head
   property p_removal_head;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (phase_b && (depart_r || pushout_r)) |-> (victim_valid || admitted_pushout);
+    @(posedge i_clk) disable iff (!i_rst_n) (phase_b && (depart_r || pushout_r)) |-> victim_valid;
   endproperty
   a_removal_head :
   assert property (p_removal_head);

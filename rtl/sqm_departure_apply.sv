@@ -4,10 +4,8 @@ module sqm_departure_apply
   import sqm_pkg::*;
   import sqm_departure_pkg::*;
 #(
-    parameter  int unsigned NUM_CLASSES      = 8,
-    parameter  int unsigned BUCKETS_PER_ZONE = 4096,
-    localparam int unsigned BUCKET_W         = $clog2(BUCKETS_PER_ZONE),
-    localparam int unsigned CLASS_COUNT_W    = FLOW_W + 1
+    parameter  int unsigned NUM_CLASSES   = 8,
+    localparam int unsigned CLASS_COUNT_W = FLOW_W + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -29,15 +27,13 @@ module sqm_departure_apply
     // Heads and finish times formed ahead
     // Only some fields of the held heads are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  window_entry_t i_head            [NUM_CLASSES],
+    input  window_entry_t i_head          [NUM_CLASSES],
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          i_head_valid      [NUM_CLASSES],
-    input  finish_t       i_chain_finish    [NUM_CLASSES],
-    input  position_t     i_chain_position  [NUM_CLASSES],
-    input  logic          i_zone            [NUM_CLASSES],
+    input  logic          i_head_valid    [NUM_CLASSES],
+    input  finish_t       i_chain_finish  [NUM_CLASSES],
+    input  position_t     i_chain_position[NUM_CLASSES],
     output logic          o_victim_valid,
     output logic          o_removed,
-    output logic          o_admitted_pushout,
     output logic          o_reuse,
 
     // Virtual time
@@ -85,6 +81,7 @@ module sqm_departure_apply
     output window_entry_t                     o_stamp_entry,
     output logic                              o_removed_empties,
     output position_t                         o_removal_position,
+    output flow_id_t                          o_removal_flow,
     output logic                              o_remove          [NUM_CLASSES],
     output logic                              o_restart         [NUM_CLASSES],
     output logic                              o_append_valid    [NUM_CLASSES],
@@ -92,7 +89,10 @@ module sqm_departure_apply
     output logic                              o_append_done,
     output desc_id_t                          o_alloc_desc,
     output logic          [CLASS_COUNT_W-1:0] o_class_count     [NUM_CLASSES],
-    output logic          [CLASS_COUNT_W-1:0] o_class_count_nxt [NUM_CLASSES],
+    output logic          [CLASS_COUNT_W-1:0] o_window_flows    [NUM_CLASSES],
+    output logic                              o_pending_valid,
+    output class_id_t                         o_pending_class,
+    output flow_id_t                          o_pending_flow,
 
     // Removal, discards and counters
     output logic         o_removed_valid,
@@ -107,9 +107,17 @@ module sqm_departure_apply
     output out_desc_t    o_tx_entry
 );
 
-  localparam int unsigned REL_W = BUCKET_W + 1;
+  // Newly backlogged flow waiting for its stamp
+  typedef struct packed {
+    logic           valid;
+    class_id_t      class_id;
+    flow_id_t flow;
+    desc_id_t       desc;
+    handle_t        handle;
+    length_t        length;
+    due_t           due;
+  } pending_t;
 
-  typedef logic [REL_W-1:0] rel_t;
   typedef logic [CLASS_COUNT_W-1:0] class_count_t;
 
   // Only some fields of the removed head are used here.
@@ -121,7 +129,6 @@ module sqm_departure_apply
   logic          same_flow;
   logic          new_flow;
   logic          appended;
-  logic          admitted_pushout;
   logic          removed;
   logic          merge_admitted;
   logic          continues;
@@ -132,17 +139,13 @@ module sqm_departure_apply
   class_count_t  class_count_r     [NUM_CLASSES];
   class_count_t  class_count_nxt   [NUM_CLASSES];
   logic          reuse;
+  pending_t      pending_r;
   desc_id_t      alloc_desc;
   logic          idle_write_r;
   flow_id_t      idle_flow_r;
   flow_state_t   idle_state_r;
   logic          invalidate_r;
   desc_id_t      invalidate_desc_r;
-
-  // Order of a position in the zone order of a class
-  function automatic rel_t rel(input position_t position, input logic zone);
-    return {position.zone != zone, position.bucket[BUCKET_W-1:0]};
-  endfunction
 
   // Merge the removal of step 1 into the state of the admitted flow
   always_comb begin
@@ -164,30 +167,17 @@ module sqm_departure_apply
     end
   end
 
-  assign new_flow               = i_admit && !flow_state.busy;
-  assign appended               = i_admit && flow_state.busy;
+  assign new_flow = i_admit && !flow_state.busy;
+  assign appended = i_admit && flow_state.busy;
 
-  assign o_vt_stamp_class       = i_cand.class_id;
+  assign o_vt_stamp_class = i_cand.class_id;
   assign o_vt_stamp_prev_finish = flow_state.prev_finish;
-  assign o_vt_stamp_prev_epoch  = flow_state.prev_epoch;
-  assign o_vt_stamp_prev_valid  = flow_state.prev_valid;
-  assign o_vt_stamp_product     = i_cand.product;
-  assign o_vt_removed_class     = i_removal_class;
+  assign o_vt_stamp_prev_epoch = flow_state.prev_epoch;
+  assign o_vt_stamp_prev_valid = flow_state.prev_valid;
+  assign o_vt_stamp_product = i_cand.product;
+  assign o_vt_removed_class = i_removal_class;
 
-  // Push out the admitted packet when it became the head of the victim class
-  always_comb begin
-    logic zone;
-    zone = 1'b0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (i_removal_class == class_id_t'(c)) begin
-        zone = i_zone[c];
-      end
-    end
-    admitted_pushout = i_pushout && new_flow && (i_cand.class_id == i_removal_class) &&
-        (!victim_valid || (rel(i_vt_stamp_position, zone) < rel(victim.position, zone)));
-  end
-
-  assign removed = i_phase_b && (i_depart || i_pushout) && !admitted_pushout && victim_valid;
+  assign removed = i_phase_b && (i_depart || i_pushout) && victim_valid;
   assign merge_admitted = i_pushout && appended && same_flow;
   assign continues = victim.next_valid || merge_admitted;
 
@@ -208,32 +198,31 @@ module sqm_departure_apply
 
   always_comb begin
     removal_count = removal_count_r;
-    if (i_pushout && new_flow && (i_cand.class_id == i_removal_class) && !admitted_pushout) begin
+    if (i_pushout && new_flow && (i_cand.class_id == i_removal_class)) begin
       removal_count = removal_count + 1'b1;
     end
-    class_empty = admitted_pushout ? (removal_count == '0) :
-        ((removal_count == class_count_t'(1)) && !continues);
+    class_empty = (removal_count == class_count_t'(1)) && !continues;
   end
 
-  // Step 1 never meets the pushout of an admitted packet, so it is decided on its own
+  // Report the removal to the virtual time
   assign o_vt_step1_valid  = i_phase_b && i_depart && victim_valid;
   assign o_vt_step1_class  = i_removal_class;
   assign o_vt_step1_finish = victim.finish;
   assign o_vt_step1_empty  = (removal_count_r == class_count_t'(1)) && !victim.next_valid;
-  assign o_vt_step3_valid  = i_phase_b && i_pushout && (removed || admitted_pushout);
+  assign o_vt_step3_valid  = i_phase_b && i_pushout && removed;
   assign o_vt_step3_class  = i_removal_class;
-  assign o_vt_step3_finish = admitted_pushout ? i_vt_stamp_finish : victim.finish;
+  assign o_vt_step3_finish = victim.finish;
   assign o_vt_step3_empty  = class_empty;
 
   // Allocate a descriptor, reusing the removed one when the list is empty
-  assign reuse             = i_admit && !admitted_pushout && i_free_empty;
+  assign reuse             = i_admit && i_free_empty;
   assign alloc_desc        = reuse ? victim.head_desc : i_free_head;
 
-  assign o_free_pop        = i_phase_b && i_admit && !admitted_pushout && !i_free_empty;
+  assign o_free_pop        = i_phase_b && i_admit && !i_free_empty;
   assign o_free_push       = removed && !reuse;
   assign o_free_push_desc  = victim.head_desc;
 
-  assign o_desc_wr_en      = i_phase_b && i_admit && !admitted_pushout;
+  assign o_desc_wr_en      = i_phase_b && i_admit;
   assign o_desc_wr_addr    = alloc_desc;
   assign o_desc_wr_data    = '{handle: i_cand.handle, length: i_cand.length, due: i_cand.due};
 
@@ -256,12 +245,6 @@ module sqm_departure_apply
     o_state_wr_data = flow_state;
     o_state_wr_data.busy = 1'b1;
     o_state_wr_data.tail = alloc_desc;
-    if (admitted_pushout) begin
-      o_state_wr_data             = '0;
-      o_state_wr_data.prev_finish = i_vt_stamp_finish;
-      o_state_wr_data.prev_epoch  = i_vt_removed_epoch;
-      o_state_wr_data.prev_valid  = 1'b1;
-    end
     if (i_phase_a && idle_write_r) begin
       o_state_wr_en   = 1'b1;
       o_state_wr_flow = idle_flow_r;
@@ -305,6 +288,7 @@ module sqm_departure_apply
     o_restamp_entry       = '0;
     o_restamp_entry.flow  = victim.flow;
     o_restamp_entry.ready = 1'b1;
+    o_restamp_entry.late  = i_pushout;
     if (victim.next_valid) begin
       o_restamp_entry.position      = victim.next_position;
       o_restamp_entry.finish        = victim.next_finish;
@@ -344,36 +328,63 @@ module sqm_departure_apply
           flow : victim.flow,
           finish: o_restamp_entry.finish,
           head_desc: o_restamp_entry.head_desc,
-          empty: 1'b0
+          empty: 1'b0,
+          late: i_pushout
       };
 
-  // Stamp of the newly backlogged flow
+  // Hold the newly backlogged flow for one slot while its stamp is formed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r.valid <= 1'b0;
+    end else if (i_phase_b) begin
+      pending_r.valid <= new_flow;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_phase_b) begin
+      pending_r.class_id <= i_cand.class_id;
+      pending_r.flow     <= i_cand.flow;
+      pending_r.desc     <= alloc_desc;
+      pending_r.handle   <= i_cand.handle;
+      pending_r.length   <= i_cand.length;
+      pending_r.due      <= i_cand.due;
+    end
+  end
+
+  // Insert the flow stamped in the last slot, so that it is a head from the next slot on
   always_comb begin
     o_stamp_entry           = '0;
-    o_stamp_entry.flow      = i_cand.flow;
+    o_stamp_entry.flow      = pending_r.flow;
     o_stamp_entry.position  = i_vt_stamp_position;
     o_stamp_entry.finish    = i_vt_stamp_finish;
     o_stamp_entry.ready     = 1'b1;
-    o_stamp_entry.head_desc = alloc_desc;
-    o_stamp_entry.handle    = i_cand.handle;
-    o_stamp_entry.length    = i_cand.length;
-    o_stamp_entry.due       = i_cand.due;
+    o_stamp_entry.head_desc = pending_r.desc;
+    o_stamp_entry.handle    = pending_r.handle;
+    o_stamp_entry.length    = pending_r.length;
+    o_stamp_entry.due       = pending_r.due;
   end
 
   assign o_stamp_insert = '{
-          valid: i_phase_b && new_flow && !admitted_pushout,
+          valid: i_phase_b && pending_r.valid,
           restamp: 1'b0,
-          class_id: i_cand.class_id,
+          class_id: pending_r.class_id,
           position: i_vt_stamp_position,
-          flow : i_cand.flow,
+          flow : pending_r.flow,
           finish: i_vt_stamp_finish,
-          head_desc: alloc_desc,
-          empty: 1'b0
+          head_desc: pending_r.desc,
+          empty: 1'b0,
+          late: 1'b0
       };
+
+  assign o_pending_valid = pending_r.valid;
+  assign o_pending_class = pending_r.class_id;
+  assign o_pending_flow = pending_r.flow;
 
   // Report what the removal leaves in its bucket
   assign o_removed_empties = removed && victim.is_last;
   assign o_removal_position = victim.position;
+  assign o_removal_flow = victim.flow;
 
 
   // Apply the slot to the windows
@@ -392,8 +403,16 @@ module sqm_departure_apply
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       class_count_nxt[c] = class_count_r[c] +
-          class_count_t'(o_stamp_insert.valid && (i_cand.class_id == class_id_t'(c))) -
+          class_count_t'(i_phase_b && new_flow && (i_cand.class_id == class_id_t'(c))) -
           class_count_t'(removed && !continues && (i_removal_class == class_id_t'(c)));
+    end
+  end
+
+  // Leave the flow stamped in this slot out of the count that the window sees
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      o_window_flows[c] = class_count_nxt[c] -
+          class_count_t'(i_phase_b && new_flow && (i_cand.class_id == class_id_t'(c)));
     end
   end
 
@@ -408,9 +427,9 @@ module sqm_departure_apply
   end
 
   // Report the removal and the discards
-  assign o_removed_valid = removed || (i_phase_b && admitted_pushout);
+  assign o_removed_valid = removed;
   assign o_removed_class = i_removal_class;
-  assign o_removed_cells = admitted_pushout ? i_cand.cells : length_cells(victim.length);
+  assign o_removed_cells = length_cells(victim.length);
 
   assign o_invalid_valid = i_phase_b && i_invalid;
   assign o_invalid_desc = '{
@@ -420,7 +439,7 @@ module sqm_departure_apply
           class_id: i_cand.class_id,
           reason: i_cand.reason
       };
-  assign o_pushout_valid = i_phase_b && i_pushout && (removed || admitted_pushout);
+  assign o_pushout_valid = i_phase_b && i_pushout && removed;
 
   always_comb begin
     o_pushout_desc = '{
@@ -430,11 +449,6 @@ module sqm_departure_apply
         class_id: i_removal_class,
         reason: i_threshold ? REASON_PUSHOUT_THRESHOLD : REASON_PUSHOUT_FULL
     };
-    if (admitted_pushout) begin
-      o_pushout_desc.handle = i_cand.handle;
-      o_pushout_desc.length = i_cand.length;
-      o_pushout_desc.flow   = i_cand.flow;
-    end
   end
 
   always_comb begin
@@ -462,11 +476,9 @@ module sqm_departure_apply
 
   assign o_victim_valid = victim_valid;
   assign o_removed = removed;
-  assign o_admitted_pushout = admitted_pushout;
   assign o_reuse = reuse;
   assign o_alloc_desc = alloc_desc;
   assign o_class_count = class_count_r;
-  assign o_class_count_nxt = class_count_nxt;
   assign o_append_done = appended && !(same_flow && (i_depart || i_pushout));
 
 `ifndef SYNTHESIS

@@ -74,9 +74,12 @@ module sqm_departure_fetch
     /* verilator lint_off UNUSEDSIGNAL */
     input adm_cand_t i_cand,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      i_append_hit [NUM_CLASSES],
-    input finish_t   i_append_base[NUM_CLASSES],
+    input logic      i_append_hit    [NUM_CLASSES],
+    input finish_t   i_append_base   [NUM_CLASSES],
     input logic      i_append_done,
+    input logic      i_pending_valid,
+    input flow_id_t  i_pending_flow,
+    input finish_t   i_pending_finish,
     input desc_id_t  i_append_desc,
 
     // Updates of held entries
@@ -114,6 +117,7 @@ module sqm_departure_fetch
   // Held head of a flow that an admission extends
   typedef struct packed {
     logic           valid;
+    logic           pending;
     class_id_t      class_id;
     flow_id_t flow;
     finish_t        base;
@@ -142,6 +146,7 @@ module sqm_departure_fetch
   next_sum_t    walker_sum_r;
   finish_t      walker_sum;
   logic         append_hit;
+  logic         append_pending;
   finish_t      append_base;
   append_step_t append_step_r;
   next_sum_t    append_sum_r;
@@ -329,13 +334,16 @@ module sqm_departure_fetch
           finish: walker_sum
       };
 
-  // Form the next finish time of an append to a held head: add in phase B, bucket in phase A
+  // Form the next finish time of an append to a held head: add in phase B, bucket in phase A.
+  // A flow stamped in the last slot is inserted in this phase B, and its finish time arrives
+  // at the end of this phase A.
   always_comb begin
-    append_hit  = 1'b0;
-    append_base = '0;
+    append_pending = i_cand.valid && i_pending_valid && (i_cand.flow == i_pending_flow);
+    append_hit     = append_pending;
+    append_base    = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (i_cand.class_id == class_id_t'(c)) begin
-        append_hit  = i_cand.valid && i_append_hit[c];
+        append_hit  = append_pending || (i_cand.valid && i_append_hit[c]);
         append_base = i_append_base[c];
       end
     end
@@ -360,12 +368,14 @@ module sqm_departure_fetch
 
   always_ff @(posedge i_clk) begin
     if (i_phase_a) begin
+      append_step_r.pending  <= append_pending;
       append_step_r.class_id <= i_cand.class_id;
       append_step_r.flow     <= i_cand.flow;
       append_step_r.base     <= append_base;
     end
     if (i_phase_b) begin
-      append_sum_r.finish <= append_step_r.base + FIN_W'(i_cand.product);
+      append_sum_r.finish <= (append_step_r.pending ? i_pending_finish : append_step_r.base) +
+          FIN_W'(i_cand.product);
     end
   end
 

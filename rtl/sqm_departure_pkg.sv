@@ -68,6 +68,7 @@ package sqm_departure_pkg;
     logic           after_valid;
     desc_id_t       after_desc;
     product_t       after_product;
+    logic           late;
   } window_entry_t;
 
   // Descriptor data arriving for a fetched entry
@@ -134,6 +135,7 @@ package sqm_departure_pkg;
     finish_t        finish;
     desc_id_t       head_desc;
     logic           empty;
+    logic           late;
   } insert_t;
 
   // Walker scanner state

@@ -8,11 +8,15 @@ module sqm_edd
     input logic i_clk,
     input logic i_rst_n,
 
-    // Heads that stand in the next decision, loaded in the cycle before it
-    input logic i_load,
-    input logic i_head_valid_next[NUM_CLASSES],
-    input due_t i_head_due_next  [NUM_CLASSES],
-    input due_t i_now_next,
+    // Heads that stand in the next decision, loaded in the cycle before it: the held head,
+    // the entry behind it, or one of the two inserts of the cycle
+    input logic       i_load,
+    input logic       i_head_valid_next[NUM_CLASSES],
+    input logic [3:0] i_head_source    [NUM_CLASSES],
+    input due_t       i_head_due       [NUM_CLASSES],
+    input due_t       i_second_due     [NUM_CLASSES],
+    input due_t       i_insert_due     [          2],
+    input due_t       i_now_next,
 
     output logic                        o_head_valid[NUM_CLASSES],
     output logic                        o_valid,
@@ -22,6 +26,7 @@ module sqm_edd
 
   logic                   valid_r   [NUM_CLASSES];
   key_t                   key_r     [NUM_CLASSES];
+  key_t                   key_next  [NUM_CLASSES];
   logic [NUM_CLASSES-1:0] beats     [NUM_CLASSES];
   logic [NUM_CLASSES-1:0] win;
   logic                   any_valid;
@@ -48,11 +53,33 @@ module sqm_edd
     end
   end
 
+  // Form the key of every candidate, then pick the head's
+  always_comb begin
+    key_t insert_key[2];
+    for (int n = 0; n < 2; n++) begin
+      insert_key[n] = clamp_key(i_insert_due[n] - i_now_next);
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      key_t head_key;
+      key_t second_key;
+      head_key = clamp_key(i_head_due[c] - i_now_next);
+      second_key = clamp_key(i_second_due[c] - i_now_next);
+      key_next[c] = head_key;
+      if (i_head_source[c][1]) begin
+        key_next[c] = second_key;
+      end
+      if (i_head_source[c][2]) begin
+        key_next[c] = insert_key[0];
+      end
+      if (i_head_source[c][3]) begin
+        key_next[c] = insert_key[1];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_load) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        key_r[c] <= clamp_key(i_head_due_next[c] - i_now_next);
-      end
+      key_r <= key_next;
     end
   end
 

@@ -69,7 +69,8 @@ module sqm_head_window
     output logic                        o_head_valid,
     output window_entry_t               o_head,
     output logic                        o_head_valid_next,
-    output due_t                        o_head_due_next,
+    output logic          [        3:0] o_head_source,
+    output due_t                        o_second_due,
     output logic          [COUNT_W-1:0] o_count
 );
 
@@ -354,8 +355,13 @@ module sqm_head_window
           entry.is_last = 1'b1;
           target        = rel(entry.position, i_zone_after);
           slot          = 0;
+          // A restamp of the last slot's pushout follows the flow stamped in that slot
           for (int i = 0; i < DEPTH; i++) begin
-            if ((i < int'(state.count)) && (rel(entries[i].position, i_zone_after) <= target)) begin
+            if ((i < int'(state.count)) && ((rel(
+                    entries[i].position, i_zone_after
+                ) < target) || ((rel(
+                    entries[i].position, i_zone_after
+                ) == target) && !((n == 0) && entries[i].late)))) begin
               slot = i + 1;
             end
           end
@@ -370,6 +376,10 @@ module sqm_head_window
             if ((slot > 0) && (entries[slot-1].position == entry.position)) begin
               entries[slot-1].link    = entry.flow;
               entries[slot-1].is_last = 1'b0;
+            end
+            if (entries[slot].position == entry.position) begin
+              entry.link    = entries[slot].flow;
+              entry.is_last = 1'b0;
             end
             overflow = (state.count == FULL);
             for (int i = DEPTH - 1; i > 0; i--) begin
@@ -474,6 +484,13 @@ module sqm_head_window
             state.result_pending  = 1'b0;
             state                 = scan_after(state, last_entry.position, i_zone_after);
           end
+        end
+      end
+
+      // Keep the order mark of a pushout's restamp for one slot
+      for (int i = 0; i < DEPTH; i++) begin
+        if (!(i_insert_valid[1] && i_insert[1].late && (entries[i].flow == i_insert[1].flow))) begin
+          entries[i].late = 1'b0;
         end
       end
 
@@ -586,9 +603,24 @@ module sqm_head_window
 
   assign o_head_valid      = (state_r.count != '0) && entries_r[0].ready;
   assign o_head_valid_next = (state_nxt.count != '0) && entries_nxt[0].ready;
-  assign o_head_due_next   = entries_nxt[0].due;
-  assign o_head            = entries_r[0];
-  assign o_count           = state_r.count;
+  assign o_second_due      = entries_r[1].due;
+
+  // Tell which held entry or insert stands at the head after this cycle
+  always_comb begin
+    o_head_source = 4'b0001;
+    if ((entries_nxt[0].flow == entries_r[1].flow) &&
+        (entries_nxt[0].head_desc == entries_r[1].head_desc)) begin
+      o_head_source = 4'b0010;
+    end
+    for (int n = 0; n < 2; n++) begin
+      if (i_insert_valid[n] && (entries_nxt[0].flow == i_insert[n].flow) &&
+          (entries_nxt[0].head_desc == i_insert[n].head_desc)) begin
+        o_head_source = 4'(4 << n);
+      end
+    end
+  end
+  assign o_head  = entries_r[0];
+  assign o_count = state_r.count;
 
 `ifndef SYNTHESIS
 

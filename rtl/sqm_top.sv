@@ -94,8 +94,9 @@ module sqm_top
   logic                            admit;
   logic                            invalid_discard;
   logic                            discard_due;
+  logic                            discard_run;
+  logic         [ NUM_CLASSES-1:0] head_visible;
   logic                            discard_threshold;
-  logic         [ NUM_CLASSES-1:0] eligible;
   logic                            discard_high;
   class_id_t                       victim_class;
   logic                            removed_valid;
@@ -241,8 +242,9 @@ module sqm_top
   weight_t                         weight;
   flow_cfg_t                       cfg_rd_data;
   logic                            discard_high_seen;
+  // Every class that holds packets, wider than the visible heads that a discard needs.
+  logic         [ NUM_CLASSES-1:0] eligible;
   // The admission side takes these when its decisions come from registered compares.
-  logic         [ NUM_CLASSES-1:0] head_visible;
   cells_t                          head_cells           [NUM_CLASSES];
   logic                            tx_credit;
   logic         [ NUM_CLASSES-1:0] step1_onehot;
@@ -305,6 +307,23 @@ module sqm_top
       (i_paddr[APB_ADDR_W-1:2] == ADDR_CYCLE[APB_ADDR_W-1:2]);
   assign cycle_next = cycle_write ? i_pwdata : cycle + 1'b1;
 
+  // Run a due discard only on a class with a visible head
+  // A flow is a head from the second slot after its admission, so the eligibility that the
+  // admission offers, which counts every class that holds packets, is narrowed here.
+  always_comb begin
+    logic any_visible;
+    logic low_visible;
+    any_visible = 1'b0;
+    low_visible = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      any_visible = any_visible || head_visible[c];
+      if (c % 2 == 0) begin
+        low_visible = low_visible || head_visible[c];
+      end
+    end
+    discard_run = discard_due && any_visible && (!discard_threshold || low_visible);
+  end
+
   // Admission
   sqm_admission #(
       .NUM_FLOWS        (NUM_FLOWS),
@@ -358,8 +377,8 @@ module sqm_top
       .i_target_ratio     (target_ratio),
       .i_admit            (admit),
       .i_admit_class      (cand.class_id),
-      .i_eligible         (eligible),
-      .i_discard_run      (discard_due),
+      .i_eligible         (head_visible),
+      .i_discard_run      (discard_run),
       .i_discard_threshold(discard_threshold),
       .o_want_low         (want_low),
       .o_discard_high     (discard_high),
@@ -499,6 +518,7 @@ module sqm_top
   ) u_virtual_time (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_phase_a          (init_done && !slot_phase),
       .i_phase_b          (init_done && slot_phase),
       .i_bucket_shift     (bucket_shift),
       .i_step1_valid      (vt_step1_valid),
@@ -541,7 +561,7 @@ module sqm_top
       .i_take                (take),
       .i_admit               (admit),
       .i_invalid_discard     (invalid_discard),
-      .i_discard_due         (discard_due),
+      .i_discard_due         (discard_run),
       .i_discard_threshold   (discard_threshold),
       .i_victim_class        (victim_class),
       .o_head_visible        (head_visible),

@@ -10,6 +10,7 @@ module sqm_virtual_time
 ) (
     input logic   i_clk,
     input logic   i_rst_n,
+    input logic   i_phase_a,
     input logic   i_phase_b,
     input shift_t i_bucket_shift[NUM_CLASSES],
 
@@ -19,7 +20,7 @@ module sqm_virtual_time
     input finish_t   i_step1_finish,
     input logic      i_step1_empty,
 
-    // Stamp of a newly backlogged flow after step 1
+    // Stamp of a newly backlogged flow after step 1, ready in the next phase B
     input  class_id_t i_stamp_class,
     input  finish_t   i_stamp_prev_finish,
     input  epoch_t    i_stamp_prev_epoch,
@@ -44,17 +45,23 @@ module sqm_virtual_time
     output finish_t o_virtual   [NUM_CLASSES]
 );
 
-  localparam int unsigned SHIFT_SPAN_W = FIN_W + 1;
-
-  finish_t virtual_r  [NUM_CLASSES];
-  logic    zone_r     [NUM_CLASSES];
-  epoch_t  epoch_r    [NUM_CLASSES];
-  finish_t virtual_mid[NUM_CLASSES];
-  logic    zone_mid   [NUM_CLASSES];
-  epoch_t  epoch_mid  [NUM_CLASSES];
-  finish_t virtual_nxt[NUM_CLASSES];
-  logic    zone_nxt   [NUM_CLASSES];
-  epoch_t  epoch_nxt  [NUM_CLASSES];
+  finish_t virtual_r            [NUM_CLASSES];
+  logic    zone_r               [NUM_CLASSES];
+  epoch_t  epoch_r              [NUM_CLASSES];
+  finish_t virtual_mid          [NUM_CLASSES];
+  logic    zone_mid             [NUM_CLASSES];
+  epoch_t  epoch_mid            [NUM_CLASSES];
+  finish_t virtual_nxt          [NUM_CLASSES];
+  logic    zone_nxt             [NUM_CLASSES];
+  epoch_t  epoch_nxt            [NUM_CLASSES];
+  finish_t stamp_virtual;
+  epoch_t  stamp_epoch;
+  finish_t stamp_from_prev_r;
+  finish_t stamp_from_virtual_r;
+  finish_t stamp_distance_r;
+  logic    stamp_prev_ok_r;
+  shift_t  stamp_shift_r;
+  finish_t stamp_finish;
 
   function automatic shift_t shift_of(input class_id_t class_id);
     shift_t shift;
@@ -121,13 +128,11 @@ module sqm_virtual_time
     end
   end
 
-  // Stamp a newly backlogged flow from the state left by step 1
+  // Stamp a newly backlogged flow from the state left by step 1: both sums and the distance
+  // to the previous finish in phase B, the choice and the bucket in the next phase A
   always_comb begin
     finish_t virtual_time;
     epoch_t  epoch;
-    finish_t distance;
-    finish_t base;
-    shift_t  shift;
     virtual_time = '0;
     epoch        = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -136,15 +141,32 @@ module sqm_virtual_time
         epoch        = epoch_mid[c];
       end
     end
-    shift    = shift_of(i_stamp_class);
-    distance = i_stamp_prev_finish - virtual_time;
-    base     = virtual_time;
-    if (i_stamp_prev_valid && (i_stamp_prev_epoch == epoch) &&
-        ({1'b0, distance} < (SHIFT_SPAN_W'(1) << shift))) begin
-      base = i_stamp_prev_finish;
+    stamp_virtual = virtual_time;
+    stamp_epoch   = epoch;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_phase_b) begin
+      stamp_from_prev_r <= i_stamp_prev_finish + FIN_W'(i_stamp_product);
+      stamp_from_virtual_r <= stamp_virtual + FIN_W'(i_stamp_product);
+      stamp_distance_r <= i_stamp_prev_finish - stamp_virtual;
+      stamp_prev_ok_r <= i_stamp_prev_valid && (i_stamp_prev_epoch == stamp_epoch);
+      stamp_shift_r <= shift_of(i_stamp_class);
     end
-    o_stamp_finish   = base + FIN_W'(i_stamp_product);
-    o_stamp_position = position_of(o_stamp_finish, shift, BUCKET_W);
+  end
+
+  always_comb begin
+    finish_t span_mask;
+    span_mask = ~((FIN_W'(1) << stamp_shift_r) - FIN_W'(1));
+    stamp_finish = (stamp_prev_ok_r && ((stamp_distance_r & span_mask) == '0)) ?
+        stamp_from_prev_r : stamp_from_virtual_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_phase_a) begin
+      o_stamp_finish   <= stamp_finish;
+      o_stamp_position <= position_of(stamp_finish, stamp_shift_r, BUCKET_W);
+    end
   end
 
   // Epoch before a restart, for the previous-finish record

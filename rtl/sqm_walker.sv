@@ -14,11 +14,12 @@ module sqm_walker
     input logic i_phase_b,
 
     // Inserts of the slot and the removal before them
-    input  logic          i_pushout,
     input  insert_t       i_restamp_insert,
     input  window_entry_t i_restamp_entry,
     input  insert_t       i_stamp_insert,
     input  window_entry_t i_stamp_entry,
+    input  logic          i_removed,
+    input  flow_id_t      i_removal_flow,
     input  logic          i_removed_empties,
     input  class_id_t     i_removal_class,
     input  position_t     i_removal_position,
@@ -86,7 +87,15 @@ module sqm_walker
   insert_t  ins_r           [2];
   flow_id_t old_last        [2];
   flow_id_t old_last_hold_r;
-  recent_t  recent_r        [2];
+  recent_t  recent_r;
+  recent_t  recent_b;
+  logic     swap;
+  logic     swapped_r;
+  flow_id_t swapped_flow_r;
+  insert_t  deferred_r;
+  insert_t  write_a;
+  flow_id_t tail_a;
+  insert_t  write_b;
 
   function automatic logic same_bucket(input logic valid, input class_id_t class_a,
                                        input position_t position_a, input class_id_t class_b,
@@ -94,19 +103,12 @@ module sqm_walker
     return valid && (class_a == class_b) && (position_a == position_b);
   endfunction
 
-  // Order the inserts: a departure restamps before the admission, a pushout after it
+  // Order the inserts: the flow stamped in the last slot goes before this slot's restamp
   always_comb begin
-    if (i_pushout) begin
-      ins_order[0]      = i_stamp_insert;
-      ins_order[1]      = i_restamp_insert;
-      o_insert_entry[0] = i_stamp_entry;
-      o_insert_entry[1] = i_restamp_entry;
-    end else begin
-      ins_order[0]      = i_restamp_insert;
-      ins_order[1]      = i_stamp_insert;
-      o_insert_entry[0] = i_restamp_entry;
-      o_insert_entry[1] = i_stamp_entry;
-    end
+    ins_order[0]      = i_stamp_insert;
+    ins_order[1]      = i_restamp_insert;
+    o_insert_entry[0] = i_stamp_entry;
+    o_insert_entry[1] = i_restamp_entry;
     for (int n = 0; n < 2; n++) begin
       o_probe_class[n]  = ins_order[n].class_id;
       o_probe_zone[n]   = ins_order[n].position.zone;
@@ -150,15 +152,48 @@ module sqm_walker
     end
   end
 
+  // Write a pushed-out flow's restamp after the flow stamped in its slot
+  // The stamp reaches the tables a slot after the restamp of the same slot. When both land
+  // in one bucket, the stamp takes the restamp's phase-B write and the restamp follows in the
+  // next phase A behind it, or is dropped when the flow was removed again in between.
+  assign swap = i_phase_b && ins_r[1].valid && ins_r[1].late && ins[0].valid && same_bucket(
+      1'b1, ins[0].class_id, ins[0].position, ins_r[1].class_id, ins_r[1].position
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swapped_r        <= 1'b0;
+      deferred_r.valid <= 1'b0;
+    end else if (i_phase_b) begin
+      swapped_r        <= swap;
+      deferred_r       <= ins_r[1];
+      deferred_r.valid <= swap && !(i_removed && (i_removal_flow == ins_r[1].flow));
+      deferred_r.empty <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_phase_b) begin
+      swapped_flow_r <= ins[0].flow;
+    end
+  end
+
   // Find the old bucket tail of each insert
   always_comb begin
     flow_id_t read_last[2];
     for (int n = 0; n < 2; n++) begin
       read_last[n] = ins_r[n].restamp ? i_last_rd_data : i_wlast_rd_data;
     end
-    old_last[0] = read_last[0];
-    old_last[1] = same_bucket(ins_r[0].valid, ins_r[0].class_id, ins_r[0].position,
-                              ins_r[1].class_id, ins_r[1].position) ? ins_r[0].flow : read_last[1];
+    write_a = swapped_r ? deferred_r : ins_r[0];
+    tail_a = swapped_r ? swapped_flow_r : read_last[0];
+    old_last[0] = tail_a;
+    old_last[1] = same_bucket(write_a.valid, write_a.class_id, write_a.position, ins_r[1].class_id,
+                              ins_r[1].position) ? write_a.flow : read_last[1];
+    write_b = ins_r[1];
+    if (swap) begin
+      write_b       = ins[0];
+      write_b.empty = ins_r[1].empty;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -169,13 +204,13 @@ module sqm_walker
 
   // Write the first insert in phase A and the second in phase B
   always_comb begin
-    // The restamp flag only selects the read port.
+    // The restamp and late flags only select the read port and the order.
     /* verilator lint_off UNUSEDSIGNAL */
     insert_t  write;
     /* verilator lint_on UNUSEDSIGNAL */
     flow_id_t tail;
-    write = i_phase_a ? ins_r[0] : ins_r[1];
-    tail  = i_phase_a ? old_last[0] : old_last_hold_r;
+    write = i_phase_a ? write_a : write_b;
+    tail  = i_phase_a ? tail_a : old_last_hold_r;
     if (!i_init_done) begin
       write.valid = 1'b0;
     end
@@ -195,29 +230,35 @@ module sqm_walker
     o_last_wr_data      = write.flow;
   end
 
-  // Keep the inserts of the last slot for the walker
-  // A walker read in phase A of slot k misses the second insert of slot k - 1, which is
-  // written in phase B. The fetch takes its bucket last and the old tail's link from here.
+  // Keep the writes that the walker reads of this slot do not see
+  // A walker read in phase A of slot k misses the phase-B write of slot k - 1 and the
+  // phase-B write of slot k itself. The fetch takes its bucket last and the old tail's
+  // link from these.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      recent_r[0] <= '0;
-      recent_r[1] <= '0;
+      recent_r <= '0;
     end else if (i_phase_a) begin
-      for (int n = 0; n < 2; n++) begin
-        recent_r[n] <= '{
-            valid: ins_r[n].valid,
-            class_id: ins_r[n].class_id,
-            position: ins_r[n].position,
-            flow : ins_r[n].flow,
-            empty: ins_r[n].empty,
-            old_last: old_last[n]
-        };
-      end
+      recent_r <= '{
+          valid: write_a.valid,
+          class_id: write_a.class_id,
+          position: write_a.position,
+          flow : write_a.flow,
+          empty: write_a.empty,
+          old_last: tail_a
+      };
     end else if (i_phase_b) begin
-      recent_r[0].valid <= 1'b0;
-      recent_r[1].valid <= 1'b0;
+      recent_r.valid <= 1'b0;
     end
   end
+
+  assign recent_b = '{
+          valid: i_phase_b && write_b.valid,
+          class_id: write_b.class_id,
+          position: write_b.position,
+          flow : write_b.flow,
+          empty: write_b.empty,
+          old_last: old_last_hold_r
+      };
 
   // Fetched entry with its bucket successor
   // An append of slot k itself is handled by the window, which places it behind a held tail.
@@ -227,11 +268,13 @@ module sqm_walker
     last = i_wlast_rd_data;
     link = i_tql_rd_data;
     for (int n = 0; n < 2; n++) begin
-      if (recent_r[n].valid && (recent_r[n].class_id == i_fetch.class_id) &&
-          (recent_r[n].position == i_fetch.position)) begin
-        last = recent_r[n].flow;
-        if (!recent_r[n].empty && (recent_r[n].old_last == i_fetch.flow)) begin
-          link = recent_r[n].flow;
+      recent_t recent;
+      recent = (n == 0) ? recent_r : recent_b;
+      if (recent.valid && (recent.class_id == i_fetch.class_id) &&
+          (recent.position == i_fetch.position)) begin
+        last = recent.flow;
+        if (!recent.empty && (recent.old_last == i_fetch.flow)) begin
+          link = recent.flow;
         end
       end
     end
@@ -249,9 +292,14 @@ module sqm_walker
   always_comb begin
     o_first_flow = i_first_rd_data;
     for (int n = 0; n < 2; n++) begin
-      if (recent_r[n].valid && recent_r[n].empty && (recent_r[n].class_id == i_first_class) &&
-          (recent_r[n].position == i_first_position)) begin
-        o_first_flow = recent_r[n].flow;
+      // The old tail of a write is not needed for the first flow.
+      /* verilator lint_off UNUSEDSIGNAL */
+      recent_t recent;
+      /* verilator lint_on UNUSEDSIGNAL */
+      recent = (n == 0) ? recent_r : recent_b;
+      if (recent.valid && recent.empty && (recent.class_id == i_first_class) &&
+          (recent.position == i_first_position)) begin
+        o_first_flow = recent.flow;
       end
     end
   end
