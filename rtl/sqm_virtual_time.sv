@@ -10,6 +10,7 @@ module sqm_virtual_time
 ) (
     input logic   i_clk,
     input logic   i_rst_n,
+    input logic   i_phase_a,
     input logic   i_phase_b,
     input shift_t i_bucket_shift[NUM_CLASSES],
 
@@ -19,7 +20,7 @@ module sqm_virtual_time
     input finish_t   i_step1_finish,
     input logic      i_step1_empty,
 
-    // Stamp of a newly backlogged flow after step 1
+    // Stamp of a newly backlogged flow after step 1, ready in the next phase B
     input  class_id_t i_stamp_class,
     input  finish_t   i_stamp_prev_finish,
     input  epoch_t    i_stamp_prev_epoch,
@@ -34,28 +35,9 @@ module sqm_virtual_time
     input finish_t   i_step3_finish,
     input logic      i_step3_empty,
 
-    // Restamp of the removed flow
-    input  class_id_t i_restamp_class,
-    input  finish_t   i_restamp_base,
-    input  product_t  i_restamp_product,
-    output finish_t   o_restamp_finish,
-    output position_t o_restamp_position,
-
     // Epoch of the removed class before a restart
     input  class_id_t i_removed_class,
     output epoch_t    o_removed_epoch,
-
-    // Products of next packets
-    input  logic     i_walker_mul_valid,
-    input  length_t  i_walker_mul_length,
-    input  weight_t  i_walker_mul_weight,
-    output logic     o_walker_mul_valid,
-    output product_t o_walker_mul_product,
-    input  logic     i_prefetch_mul_valid,
-    input  length_t  i_prefetch_mul_length,
-    input  weight_t  i_prefetch_mul_weight,
-    output logic     o_prefetch_mul_valid,
-    output product_t o_prefetch_mul_product,
 
     output logic    o_zone      [NUM_CLASSES],
     output logic    o_zone_after[NUM_CLASSES],
@@ -63,28 +45,23 @@ module sqm_virtual_time
     output finish_t o_virtual   [NUM_CLASSES]
 );
 
-  localparam int unsigned SHIFT_SPAN_W = FIN_W + 1;
-
-  finish_t virtual_r  [NUM_CLASSES];
-  logic    zone_r     [NUM_CLASSES];
-  epoch_t  epoch_r    [NUM_CLASSES];
-  finish_t virtual_mid[NUM_CLASSES];
-  logic    zone_mid   [NUM_CLASSES];
-  epoch_t  epoch_mid  [NUM_CLASSES];
-  finish_t virtual_nxt[NUM_CLASSES];
-  logic    zone_nxt   [NUM_CLASSES];
-  epoch_t  epoch_nxt  [NUM_CLASSES];
-
-  // Bucket and zone of a finish time
-  function automatic position_t position_of(input finish_t finish, input shift_t shift);
-    logic      [SHIFT_SPAN_W-1:0] shifted;
-    position_t                    position;
-    shifted         = {1'b0, finish} >> shift;
-    position        = '0;
-    position.bucket = bucket_t'(shifted[BUCKET_W-1:0]);
-    position.zone   = shifted[BUCKET_W];
-    return position;
-  endfunction
+  finish_t virtual_r            [NUM_CLASSES];
+  logic    zone_r               [NUM_CLASSES];
+  epoch_t  epoch_r              [NUM_CLASSES];
+  finish_t virtual_mid          [NUM_CLASSES];
+  logic    zone_mid             [NUM_CLASSES];
+  epoch_t  epoch_mid            [NUM_CLASSES];
+  finish_t virtual_nxt          [NUM_CLASSES];
+  logic    zone_nxt             [NUM_CLASSES];
+  epoch_t  epoch_nxt            [NUM_CLASSES];
+  finish_t stamp_virtual;
+  epoch_t  stamp_epoch;
+  finish_t stamp_from_prev_r;
+  finish_t stamp_from_virtual_r;
+  finish_t stamp_distance_r;
+  logic    stamp_prev_ok_r;
+  shift_t  stamp_shift_r;
+  finish_t stamp_finish;
 
   function automatic shift_t shift_of(input class_id_t class_id);
     shift_t shift;
@@ -108,7 +85,7 @@ module sqm_virtual_time
       epoch_mid[c]   = epoch_r[c];
       if (i_step1_valid && (i_step1_class == class_id_t'(c))) begin
         virtual_mid[c] = i_step1_finish;
-        zone_mid[c]    = position_of(i_step1_finish, i_bucket_shift[c]).zone;
+        zone_mid[c]    = position_of(i_step1_finish, i_bucket_shift[c], BUCKET_W).zone;
         if (i_step1_empty) begin
           virtual_mid[c] = '0;
           zone_mid[c]    = 1'b0;
@@ -125,7 +102,7 @@ module sqm_virtual_time
       epoch_nxt[c]   = epoch_mid[c];
       if (i_step3_valid && (i_step3_class == class_id_t'(c))) begin
         virtual_nxt[c] = i_step3_finish;
-        zone_nxt[c]    = position_of(i_step3_finish, i_bucket_shift[c]).zone;
+        zone_nxt[c]    = position_of(i_step3_finish, i_bucket_shift[c], BUCKET_W).zone;
         if (i_step3_empty) begin
           virtual_nxt[c] = '0;
           zone_nxt[c]    = 1'b0;
@@ -151,13 +128,11 @@ module sqm_virtual_time
     end
   end
 
-  // Stamp a newly backlogged flow from the state left by step 1
+  // Stamp a newly backlogged flow from the state left by step 1: both sums and the distance
+  // to the previous finish in phase B, the choice and the bucket in the next phase A
   always_comb begin
     finish_t virtual_time;
     epoch_t  epoch;
-    finish_t distance;
-    finish_t base;
-    shift_t  shift;
     virtual_time = '0;
     epoch        = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -166,20 +141,33 @@ module sqm_virtual_time
         epoch        = epoch_mid[c];
       end
     end
-    shift    = shift_of(i_stamp_class);
-    distance = i_stamp_prev_finish - virtual_time;
-    base     = virtual_time;
-    if (i_stamp_prev_valid && (i_stamp_prev_epoch == epoch) &&
-        ({1'b0, distance} < (SHIFT_SPAN_W'(1) << shift))) begin
-      base = i_stamp_prev_finish;
-    end
-    o_stamp_finish   = base + FIN_W'(i_stamp_product);
-    o_stamp_position = position_of(o_stamp_finish, shift);
+    stamp_virtual = virtual_time;
+    stamp_epoch   = epoch;
   end
 
-  // Restamp from the removed finish time
-  assign o_restamp_finish   = i_restamp_base + FIN_W'(i_restamp_product);
-  assign o_restamp_position = position_of(o_restamp_finish, shift_of(i_restamp_class));
+  always_ff @(posedge i_clk) begin
+    if (i_phase_b) begin
+      stamp_from_prev_r <= i_stamp_prev_finish + FIN_W'(i_stamp_product);
+      stamp_from_virtual_r <= stamp_virtual + FIN_W'(i_stamp_product);
+      stamp_distance_r <= i_stamp_prev_finish - stamp_virtual;
+      stamp_prev_ok_r <= i_stamp_prev_valid && (i_stamp_prev_epoch == stamp_epoch);
+      stamp_shift_r <= shift_of(i_stamp_class);
+    end
+  end
+
+  always_comb begin
+    finish_t span_mask;
+    span_mask = ~((FIN_W'(1) << stamp_shift_r) - FIN_W'(1));
+    stamp_finish = (stamp_prev_ok_r && ((stamp_distance_r & span_mask) == '0)) ?
+        stamp_from_prev_r : stamp_from_virtual_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_phase_a) begin
+      o_stamp_finish   <= stamp_finish;
+      o_stamp_position <= position_of(stamp_finish, stamp_shift_r, BUCKET_W);
+    end
+  end
 
   // Epoch before a restart, for the previous-finish record
   always_comb begin
@@ -193,26 +181,6 @@ module sqm_virtual_time
 
   assign o_zone    = zone_r;
   assign o_virtual = virtual_r;
-
-  sqm_multiplier u_walker_multiplier (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (i_walker_mul_valid),
-      .i_length (i_walker_mul_length),
-      .i_weight (i_walker_mul_weight),
-      .o_valid  (o_walker_mul_valid),
-      .o_product(o_walker_mul_product)
-  );
-
-  sqm_multiplier u_prefetch_multiplier (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (i_prefetch_mul_valid),
-      .i_length (i_prefetch_mul_length),
-      .i_weight (i_prefetch_mul_weight),
-      .o_valid  (o_prefetch_mul_valid),
-      .o_product(o_prefetch_mul_product)
-  );
 
 `ifndef SYNTHESIS
 

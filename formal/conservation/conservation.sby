@@ -18,6 +18,8 @@ prep -top conservation_proof
 ../../rtl/sqm_ram_1rw.sv
 ../../rtl/sqm_fifo.sv
 ../../rtl/sqm_multiplier.sv
+../../rtl/sqm_calendar_mux.sv
+../../rtl/sqm_calendar_plane.sv
 ../../rtl/sqm_calendar.sv
 ../../rtl/sqm_admission.sv
 ../../rtl/sqm_loss_calib_divider.sv
@@ -30,7 +32,8 @@ prep -top conservation_proof
 ../../rtl/sqm_head_window.sv
 ../../rtl/sqm_walker.sv
 ../../rtl/sqm_departure_tx.sv
-../../rtl/sqm_departure_weight.sv
+../../rtl/sqm_departure_fetch.sv
+../../rtl/sqm_departure_apply.sv
 ../../rtl/sqm_departure.sv
 ../../rtl/sqm_pushout.sv
 ../../rtl/sqm_top.sv
