@@ -251,6 +251,10 @@ module sqm_top
   logic                            vt_walker_valid_seen;
   logic                            vt_prefetch_valid_seen;
   logic                            discard_high_seen;
+  logic         [ NUM_CLASSES-1:0] step1_onehot;
+  logic         [ NUM_CLASSES-1:0] head_visible;
+  cells_t                          head_cells                [NUM_CLASSES];
+  logic                            tx_credit;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign virtual_time           = vt_virtual;
@@ -562,6 +566,10 @@ module sqm_top
       .o_step1_class            (step1_class),
       .o_step1_cells            (step1_cells),
       .o_nonempty_after_step1   (nonempty_after_step1),
+      .o_step1_onehot           (step1_onehot),
+      .o_head_visible           (head_visible),
+      .o_head_cells             (head_cells),
+      .o_tx_credit              (tx_credit),
       .o_removed_valid          (removed_valid),
       .o_removed_class          (removed_class),
       .o_removed_cells          (removed_cells),
