@@ -7,6 +7,8 @@ sqm_multiplier.sv
 sqm_calendar.sv
 sqm_admission.sv
 sqm_loss_calib_divider.sv
+sqm_loss_calib_meter.sv
+sqm_loss_calib_counter.sv
 sqm_loss_calib.sv
 sqm_regs.sv
 sqm_queue_mem_table.sv

@@ -255,6 +255,7 @@ module sqm_top
   logic         [ NUM_CLASSES-1:0] head_visible;
   cells_t                          head_cells                [NUM_CLASSES];
   logic                            tx_credit;
+  logic         [ NUM_CLASSES-1:0] victim_onehot;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign virtual_time           = vt_virtual;
@@ -366,6 +367,7 @@ module sqm_top
       .o_want_low         (want_low),
       .o_discard_high     (discard_high),
       .o_victim_class     (victim_class),
+      .o_victim_onehot    (victim_onehot),
       .o_cnt              (cnt),
       .o_lw               (lw),
       .o_meter            (meter),

@@ -8,6 +8,8 @@ DELAY_CLASSES ?= 4 2
 
 SOURCES = $(ROOT)/rtl/sqm_pkg.sv \
           $(ROOT)/rtl/sqm_loss_calib_divider.sv \
+          $(ROOT)/rtl/sqm_loss_calib_meter.sv \
+          $(ROOT)/rtl/sqm_loss_calib_counter.sv \
           $(ROOT)/rtl/sqm_loss_calib.sv \
           $(ROOT)/dv/unit/loss_calib/loss_calib_model.sv \
           $(ROOT)/dv/unit/loss_calib/tb_loss_calib.sv

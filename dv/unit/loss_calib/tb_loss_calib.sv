@@ -25,6 +25,7 @@ module tb_loss_calib;
   logic                        want_low;
   logic                        discard_high;
   class_id_t                   victim_class;
+  logic      [NUM_CLASSES-1:0] victim_onehot;
   logic      [      CNT_W-1:0] cnt;
   logic      [       LW_W-1:0] lw;
   logic      [    METER_W-1:0] meter             [NUM_CLASSES];
@@ -54,6 +55,7 @@ module tb_loss_calib;
       .o_want_low         (want_low),
       .o_discard_high     (discard_high),
       .o_victim_class     (victim_class),
+      .o_victim_onehot    (victim_onehot),
       .o_cnt              (cnt),
       .o_lw               (lw),
       .o_meter            (meter),
@@ -84,6 +86,9 @@ module tb_loss_calib;
   int fallbacks;
   int counter_clamps;
   int deficit_clamps;
+  int load_slot_discards;
+  int load_slot_fallbacks;
+  int load_clamps;
   real worst_error;
   loss_calib_model model;
 
@@ -235,6 +240,7 @@ module tb_loss_calib;
     int    discard_percent;
     int    threshold_percent;
     bit    random_ratio;
+    bit    load_burst;
   } shape_t;
 
   task automatic start_init(input int cycles);
@@ -250,7 +256,12 @@ module tb_loss_calib;
 
   // Step slots through the unit and the model side by side
   task automatic run_slots(input shape_t shape, input longint slots, input longint reset_at);
-    bit     flags        [];
+    bit     flags           [];
+    bit     burst;
+    bit     model_want_low;
+    int     hidden_priority;
+    bit     load_slot;
+    longint cnt_before;
     bit     high;
     bit     any_eligible;
     bit     low_eligible;
@@ -280,7 +291,9 @@ module tb_loss_calib;
       @(negedge clk);
       init_done  = 1'b1;
       slot_phase = 1'b0;
+      cnt_before = model.cnt;
       if (model.start_slot(longint'(target_ratio)) && model.slot >= SLOTS_PER_INTERVAL) begin
+        load_clamps += int'(model.cnt != cnt_before);
         loads++;
         saturated_loads += int'(model.lw == WEIGHT_MAX);
         zero_loads += int'(model.lw == 0);
@@ -292,10 +305,20 @@ module tb_loss_calib;
       end
       compare_state();
 
+      // Crowd the slots before a weight load with discards
+      load_slot = (model.slot >= SLOTS_PER_INTERVAL) &&
+          (model.slot % SLOTS_PER_INTERVAL == LOAD_DELAY_SLOTS - 1);
+      burst = shape.load_burst && (model.slot % SLOTS_PER_INTERVAL >= LOAD_DELAY_SLOTS - 4) &&
+          (model.slot % SLOTS_PER_INTERVAL < LOAD_DELAY_SLOTS);
+      hidden_priority = $urandom_range(3);
       any_eligible = 0;
       low_eligible = 0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        flags[c] = ($urandom_range(99) < shape.presence[c]);
+        flags[c] = burst ? 1'($urandom()) : ($urandom_range(99) < shape.presence[c]);
+        // Leave one priority without an eligible class in half the crowded slots
+        if (burst && (hidden_priority == c % 2)) begin
+          flags[c] = 1'b0;
+        end
         eligible[c] = flags[c];
         any_eligible |= flags[c];
         if (c % 2 == 0) begin
@@ -318,7 +341,7 @@ module tb_loss_calib;
 
       discard_threshold = 1'b0;
       discard_run = 1'b0;
-      if ($urandom_range(99) < shape.discard_percent && any_eligible) begin
+      if ((burst || $urandom_range(99) < shape.discard_percent) && any_eligible) begin
         discard_run = 1'b1;
         if ($urandom_range(99) < shape.threshold_percent && model.want_low() && low_eligible) begin
           discard_threshold = 1'b1;
@@ -326,11 +349,17 @@ module tb_loss_calib;
       end
       #1;
 
-      expect_equal("want_low", model.want_low(), want_low);
+      model_want_low = model.want_low();
+      expect_equal("want_low", model_want_low, want_low);
       if (discard_run) begin
         victim = model.discard(discard_threshold, flags, high);
         expect_equal("discard_high", high, discard_high);
         expect_equal("victim_class", victim, victim_class);
+        expect_equal("victim_onehot", longint'(1) << victim, victim_onehot);
+        if (load_slot) begin
+          load_slot_discards++;
+          load_slot_fallbacks += int'(high != (!discard_threshold && !model_want_low));
+        end
       end
       if (admit) begin
         model.admit(admit_class);
@@ -348,7 +377,9 @@ module tb_loss_calib;
       admit_class = class_id_t'($urandom_range(NUM_CLASSES - 1));
       discard_run = 1'($urandom());
       eligible    = NUM_CLASSES'($urandom());
-      if (shape.random_ratio && $urandom_range(4095) == 0) begin
+      if (shape.load_burst && (model.slot % SLOTS_PER_INTERVAL == 0)) begin
+        target_ratio = RATIO_W'($urandom_range(1 << $urandom_range(16)));
+      end else if (shape.random_ratio && $urandom_range(4095) == 0) begin
         target_ratio = RATIO_W'($urandom());
       end
       model.end_slot();
@@ -368,6 +399,7 @@ module tb_loss_calib;
     shape.discard_percent = discard_percent;
     shape.threshold_percent = threshold_percent;
     shape.random_ratio = random_ratio;
+    shape.load_burst = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       shape.load[c] = 0;
       shape.presence[c] = 60;
@@ -426,6 +458,14 @@ module tb_loss_calib;
     shape.presence[NUM_CLASSES-1] = 3;
     run_slots(shape, interval * 6, -1);
 
+    // Discards in the slots before every weight load, with a new ratio each interval
+    shape = make_shape("discards at weight loads", 30, 40, 0);
+    shape.load_burst = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      shape.load[c] = $urandom_range(100);
+    end
+    run_slots(shape, interval * 24, -1);
+
     // Nothing admitted, so every meter decays to zero
     shape = make_shape("no load", 30, 0, 1);
     run_slots(shape, interval * 12, -1);
@@ -451,6 +491,9 @@ module tb_loss_calib;
     fallbacks = 0;
     counter_clamps = 0;
     deficit_clamps = 0;
+    load_slot_discards = 0;
+    load_slot_fallbacks = 0;
+    load_clamps = 0;
     worst_error = 0.0;
     model = new(NUM_CLASSES);
 
@@ -473,8 +516,11 @@ module tb_loss_calib;
     $display(
         "tb_loss_calib: %0d saturated and %0d zero weights, %0d fallbacks, %0d counter clamps, %0d deficit clamps",
         saturated_loads, zero_loads, fallbacks, counter_clamps, deficit_clamps);
+    $display("tb_loss_calib: %0d discards and %0d fallbacks in load slots, %0d load clamps",
+             load_slot_discards, load_slot_fallbacks, load_clamps);
     if (saturated_loads == 0 || zero_loads == 0 || fallbacks == 0 || counter_clamps == 0 ||
-        deficit_clamps == 0) begin
+        deficit_clamps == 0 || load_slot_discards == 0 || load_slot_fallbacks == 0 ||
+        load_clamps == 0) begin
       $display("FAIL seed=%0d a case the test must reach was never reached", seed);
       errors++;
     end
