@@ -15,7 +15,7 @@ module sqm_admission
     input  logic                        i_slot_phase,
     input  logic                        i_enable,
     input  logic      [      DUE_W-1:0] i_cycle,
-    input  logic      [    BOUND_W-1:0] i_delay_bound         [NUM_CLASSES],
+    input  logic      [    BOUND_W-1:0] i_delay_bound      [NUM_CLASSES],
     input  logic      [        OCC_W:0] i_threshold,
     input  logic                        i_enq_valid,
     output logic                        o_enq_ready,
@@ -26,15 +26,14 @@ module sqm_admission
     output logic      [ FLOW_IDX_W-1:0] o_lookup_flow,
     input  flow_cfg_t                   i_lookup_cfg,
     output adm_cand_t                   o_cand,
+    input  logic      [NUM_CLASSES-1:0] i_head_visible,
+    input  cells_t                      i_head_cells       [NUM_CLASSES],
+    input  logic                        i_tx_credit,
     input  logic                        i_step1_valid,
-    // Only the loss priority bit of a removed class matters here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  class_id_t                   i_step1_class,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  cells_t                      i_step1_cells,
-    input  logic      [NUM_CLASSES-1:0] i_nonempty_after_step1,
+    input  logic      [NUM_CLASSES-1:0] i_step1_onehot,
     input  logic      [            3:0] i_disc_credits,
     input  logic                        i_want_low,
+    input  logic      [NUM_CLASSES-1:0] i_victim_onehot,
     output logic                        o_take,
     output logic                        o_admit,
     output logic                        o_invalid_discard,
@@ -42,9 +41,6 @@ module sqm_admission
     output logic                        o_discard_threshold,
     output logic      [NUM_CLASSES-1:0] o_eligible,
     input  logic                        i_removed_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  class_id_t                   i_removed_class,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  cells_t                      i_removed_cells,
     output logic      [        OCC_W:0] o_occupancy,
     output logic      [        OCC_W:0] o_high_cells
@@ -56,6 +52,13 @@ module sqm_admission
   localparam logic [OCC_SUM_W-1:0] CELL_LIMIT = OCC_SUM_W'(NUM_CELLS);
   localparam logic [OCC_SUM_W-1:0] FULL_MARK = OCC_SUM_W'(NUM_CELLS - FULL_MARGIN);
   localparam int unsigned CAND_W = $bits(adm_cand_t);
+
+  typedef logic [OCC_SUM_W-1:0] occ_t;
+
+  // Adding a head's cells to the limit is an OR only for a power of two
+  if ((NUM_CELLS & (NUM_CELLS - 1)) != 0 || NUM_CELLS < 64) begin : g_bad_cells
+    $error("sqm_admission needs NUM_CELLS to be a power of two of at least 64");
+  end
 
   // Even classes are low loss priority
   function automatic logic [NUM_CLASSES-1:0] low_mask();
@@ -76,52 +79,71 @@ module sqm_admission
     due_t           stamp;
   } arrival_t;
 
-  logic                      phase_a;
-  logic                      phase_b;
+  logic                        phase_a;
+  logic                        phase_b;
 
-  logic                      transfer;
-  logic                      transfer_r;
-  logic      [  COUNT_W-1:0] count_r;
+  logic                        transfer;
+  logic                        transfer_r;
+  logic      [    COUNT_W-1:0] count_r;
 
-  arrival_t                  arrival_r;
-  logic                      arrival_valid_r;
-  logic                      known;
+  arrival_t                    arrival_r;
+  logic                        arrival_valid_r;
+  logic                        known;
 
-  arrival_t                  lookup_r;
-  logic                      lookup_valid_r;
-  logic                      lookup_known_r;
-  adm_cand_t                 checked;
-  adm_cand_t                 checked_r;
-  logic                      checked_valid_r;
+  arrival_t                    lookup_r;
+  logic                        lookup_valid_r;
+  logic                        lookup_known_r;
+  adm_cand_t                   checked;
+  adm_cand_t                   checked_r;
+  logic                        checked_valid_r;
   // The product field of dated_r is filled from the multiplier instead.
   /* verilator lint_off UNUSEDSIGNAL */
-  adm_cand_t                 dated_r;
+  adm_cand_t                   dated_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [  BOUND_W-1:0] bound;
-  logic                      product_valid;
-  product_t                  product;
-  adm_cand_t                 resolved;
+  logic      [    BOUND_W-1:0] bound;
+  logic                        product_valid;
+  product_t                    product;
+  adm_cand_t                   resolved;
 
-  logic                      queue_pop;
-  logic                      queue_empty;
-  adm_cand_t                 queue_head;
-  logic      [  COUNT_W-1:0] queue_count;
+  logic                        queue_pop;
+  logic                        queue_empty;
+  adm_cand_t                   queue_head;
+  logic      [    COUNT_W-1:0] queue_count;
 
-  adm_cand_t                 cand_r;
+  adm_cand_t                   cand_r;
 
-  logic      [OCC_SUM_W-1:0] occupancy_r;
-  logic      [OCC_SUM_W-1:0] high_r;
-  logic      [OCC_SUM_W-1:0] occupancy_step1;
-  logic      [OCC_SUM_W-1:0] high_step1;
-  logic      [OCC_SUM_W-1:0] occupancy_step2;
-  logic      [OCC_SUM_W-1:0] high_step2;
-  logic      [          3:0] credits_step2;
-  logic                      fits;
-  logic                      full;
-  logic                      threshold;
-  logic                      admit_r;
-  cells_t                    admit_cells_r;
-  logic                      admit_high_r;
+  // Buffer counters and the compares prepared for the next decision
+  occ_t                        occupancy_r;
+  occ_t                        high_r;
+  occ_t                        occupancy_cand_r;
+  occ_t                        high_cand_r;
+  logic                        full_r;
+  logic                        full_cand_r;
+
+  // Decision
+  logic                        fits_no_departure;
+  logic      [NUM_CLASSES-1:0] fits_departure;
+  logic                        fits;
+  logic                        no_departure;
+  logic                        admit_no_departure;
+  logic      [NUM_CLASSES-1:0] admitted_onehot;
+  logic      [            3:0] credits_step2;
+  logic                        full;
+  logic                        threshold;
+  logic      [NUM_CLASSES-1:0] removal_onehot;
+  occ_t                        occupancy_slot;
+  occ_t                        high_slot;
+  cells_t                      removal_cells;
+
+  // Apply
+  cells_t                      removal_cells_r;
+  occ_t                        occupancy_slot_r;
+  occ_t                        high_slot_r;
+  logic                        removed_admitted;
+  occ_t                        occupancy_nxt;
+  occ_t                        high_nxt;
+  cells_t                      next_cells;
+  occ_t                        next_high_cells;
 
   assign phase_a = i_init_done && !i_slot_phase;
   assign phase_b = i_init_done && i_slot_phase;
@@ -282,73 +304,107 @@ module sqm_admission
 
   assign o_cand = cand_r;
 
-  // Decide step 2 from the occupancy left by step 1
+  // Check the candidate against the buffer for no departure and each class's departure
+  assign fits_no_departure = (occupancy_cand_r <= CELL_LIMIT);
+
   always_comb begin
-    occupancy_step1 = occupancy_r;
-    high_step1      = high_r;
-    if (i_step1_valid) begin
-      occupancy_step1 = occupancy_r - OCC_SUM_W'(i_step1_cells);
-      if (i_step1_class[0]) begin
-        high_step1 = high_r - OCC_SUM_W'(i_step1_cells);
-      end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      fits_departure[c] = (occupancy_cand_r <= (CELL_LIMIT | OCC_SUM_W'(i_head_cells[c])));
     end
   end
 
-  assign fits = (occupancy_step1 + OCC_SUM_W'(cand_r.cells) <= CELL_LIMIT);
+  assign fits = i_step1_valid ? ((i_step1_onehot & fits_departure) != '0) : fits_no_departure;
   assign o_admit = phase_a && cand_r.valid && !cand_r.invalid && fits;
   assign o_invalid_discard = phase_a && cand_r.valid && cand_r.invalid && (i_disc_credits != '0);
   assign o_take = o_admit || o_invalid_discard;
 
+  // Decide the discard from the state of a slot without departure.
+  // Only such a slot runs a discard, and the head bits and the transmit
+  // credit tell which slot that is before EDD has chosen.
+  assign no_departure = !(i_tx_credit && (i_head_visible != '0));
+  assign admit_no_departure = cand_r.valid && !cand_r.invalid && fits_no_departure;
+  assign credits_step2 = i_disc_credits - 4'(o_invalid_discard);
+
+  // A class admitted to in this slot is eligible as well as the classes with a head
   always_comb begin
-    occupancy_step2 = occupancy_step1;
-    high_step2      = high_step1;
-    o_eligible      = i_nonempty_after_step1;
-    if (o_admit) begin
-      occupancy_step2 = occupancy_step1 + OCC_SUM_W'(cand_r.cells);
-      if (cand_r.class_id[0]) begin
-        high_step2 = high_step1 + OCC_SUM_W'(cand_r.cells);
-      end
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (cand_r.class_id == class_id_t'(c)) begin
-          o_eligible[c] = 1'b1;
-        end
-      end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      admitted_onehot[c] = admit_no_departure && (cand_r.class_id == class_id_t'(c));
     end
   end
 
-  // Decide which discard is due in step 3
-  assign credits_step2 = i_disc_credits - 4'(o_invalid_discard);
-  assign full = (occupancy_step2 > FULL_MARK);
-  assign threshold = o_admit && (high_step2 > OCC_SUM_W'(i_threshold)) && i_want_low &&
+  assign o_eligible = i_head_visible | admitted_onehot;
+
+  assign full = admit_no_departure ? full_cand_r : full_r;
+  assign threshold = admit_no_departure && (high_cand_r > occ_t'(i_threshold)) && i_want_low &&
       ((o_eligible & LOW_CLASSES) != '0);
-  assign o_discard_due = phase_a && !i_step1_valid && (credits_step2 != '0) && (full || threshold);
+  assign o_discard_due = phase_a && no_departure && (credits_step2 != '0) && (o_eligible != '0) &&
+      (full || threshold);
   assign o_discard_threshold = !full;
 
-  // Update occupancy and H at the end of phase B
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      admit_r <= 1'b0;
-    end else if (phase_a) begin
-      admit_r <= o_admit;
+  // Work out the counters after the slot for every removal and pick one
+  assign removal_onehot = i_step1_onehot | (o_discard_due ? i_victim_onehot : '0);
+
+  always_comb begin
+    occ_t occupancy_less;
+    occ_t high_less;
+    occupancy_slot = '0;
+    high_slot      = '0;
+    removal_cells  = '0;
+    if (removal_onehot == '0) begin
+      occupancy_slot = o_admit ? occupancy_cand_r : occupancy_r;
+      high_slot      = o_admit ? high_cand_r : high_r;
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      occupancy_less = o_admit ? occupancy_cand_r - occ_t'(i_head_cells[c]) :
+          occupancy_r - occ_t'(i_head_cells[c]);
+      high_less = o_admit ? high_cand_r : high_r;
+      if (c % 2 == 1) begin
+        high_less = o_admit ? high_cand_r - occ_t'(i_head_cells[c]) :
+            high_r - occ_t'(i_head_cells[c]);
+      end
+      occupancy_slot = occupancy_slot | (removal_onehot[c] ? occupancy_less : '0);
+      high_slot      = high_slot | (removal_onehot[c] ? high_less : '0);
+      removal_cells  = removal_cells | (removal_onehot[c] ? i_head_cells[c] : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (phase_a) begin
-      admit_cells_r <= cand_r.cells;
-      admit_high_r  <= cand_r.class_id[0];
+      occupancy_slot_r <= occupancy_slot;
+      high_slot_r      <= high_slot;
+      removal_cells_r  <= removal_cells;
     end
   end
 
+  // A pushout can take the packet admitted in the same slot when it has become
+  // the head of the victim class, which leaves both counters as they were. Its
+  // cells differ from the head's, or else both updates agree, so the removed
+  // cells tell the two cases apart.
+  assign removed_admitted = i_removed_valid && (i_removed_cells != removal_cells_r);
+  assign occupancy_nxt = removed_admitted ? occupancy_r : occupancy_slot_r;
+  assign high_nxt = removed_admitted ? high_r : high_slot_r;
+
+  // Prepare the compares of the next decision with the next candidate
+  assign next_cells = queue_head.cells;
+  assign next_high_cells = queue_head.class_id[0] ? occ_t'(next_cells) : '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      occupancy_r <= '0;
-      high_r      <= '0;
+      occupancy_r      <= '0;
+      high_r           <= '0;
+      occupancy_cand_r <= '0;
+      high_cand_r      <= '0;
+      full_r           <= 1'b0;
+      full_cand_r      <= 1'b0;
     end else if (phase_b) begin
-      occupancy_r <= occupancy_r + (admit_r ? OCC_SUM_W'(admit_cells_r) : '0) -
-          (i_removed_valid ? OCC_SUM_W'(i_removed_cells) : '0);
-      high_r <= high_r + ((admit_r && admit_high_r) ? OCC_SUM_W'(admit_cells_r) : '0) -
-          ((i_removed_valid && i_removed_class[0]) ? OCC_SUM_W'(i_removed_cells) : '0);
+      occupancy_r <= occupancy_nxt;
+      high_r <= high_nxt;
+      occupancy_cand_r <= removed_admitted ? occupancy_r + occ_t'(next_cells) :
+          occupancy_slot_r + occ_t'(next_cells);
+      high_cand_r <= removed_admitted ? high_r + next_high_cells : high_slot_r + next_high_cells;
+      full_r <= removed_admitted ? (occupancy_r > FULL_MARK) : (occupancy_slot_r > FULL_MARK);
+      full_cand_r <= removed_admitted ? (occupancy_r > FULL_MARK - occ_t'(next_cells)) :
+          (occupancy_slot_r > FULL_MARK - occ_t'(next_cells));
     end
   end
 
@@ -356,6 +412,20 @@ module sqm_admission
   assign o_high_cells = high_r[OCC_W:0];
 
 `ifndef SYNTHESIS
+
+  logic   removal_r;
+  logic   pushout_r;
+  logic   admit_r;
+  cells_t admit_cells_r;
+
+  always_ff @(posedge i_clk) begin
+    if (phase_a) begin
+      removal_r     <= (removal_onehot != '0);
+      pushout_r     <= o_discard_due;
+      admit_r       <= o_admit;
+      admit_cells_r <= cand_r.cells;
+    end
+  end
 
   // Check the transfer spacing
   property p_transfer_spacing;
@@ -399,14 +469,50 @@ module sqm_admission
   a_occupancy_range :
   assert property (p_occupancy_range);
 
-  // Check removals never exceed what is buffered
-  property p_removal_bound;
+  // Check the prepared compares match the counters and the candidate
+  property p_prepared;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (phase_b && i_removed_valid) |->
-      (OCC_SUM_W'(i_removed_cells) <= occupancy_r + (admit_r ? OCC_SUM_W'(admit_cells_r) : '0));
+    phase_a |-> (full_r == (occupancy_r > FULL_MARK)) && (!cand_r.valid ||
+      ((occupancy_cand_r == occupancy_r + occ_t'(cand_r.cells)) &&
+       (high_cand_r == high_r + (cand_r.class_id[0] ? occ_t'(cand_r.cells) : '0)) &&
+       (full_cand_r == (occupancy_cand_r > FULL_MARK))));
   endproperty
-  a_removal_bound :
-  assert property (p_removal_bound);
+  a_prepared :
+  assert property (p_prepared);
+
+  // Check the departure inputs agree with each other
+  property p_departure_inputs;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    phase_a |-> (no_departure == !i_step1_valid) && ($countones(
+        i_step1_onehot
+    ) == 32'(i_step1_valid)) && ((i_step1_onehot & ~i_head_visible) == '0);
+  endproperty
+  a_departure_inputs :
+  assert property (p_departure_inputs);
+
+  // Check a discard has exactly one victim
+  property p_victim;
+    @(posedge i_clk) disable iff (!i_rst_n) o_discard_due |-> $onehot(
+        i_victim_onehot & o_eligible
+    );
+  endproperty
+  a_victim :
+  assert property (p_victim);
+
+  // Check the removal path made the removal that was decided
+  property p_removal_made;
+    @(posedge i_clk) disable iff (!i_rst_n) phase_b |-> (i_removed_valid == removal_r);
+  endproperty
+  a_removal_made :
+  assert property (p_removal_made);
+
+  // Check only a pushout takes the packet admitted with it
+  property p_removed_admitted;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (phase_b && removed_admitted) |-> pushout_r && admit_r && (i_removed_cells == admit_cells_r);
+  endproperty
+  a_removed_admitted :
+  assert property (p_removed_admitted);
 
 `endif
 

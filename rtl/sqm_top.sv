@@ -86,9 +86,10 @@ module sqm_top
   flow_cfg_t                       lookup_cfg;
   adm_cand_t                       cand;
   logic                            step1_valid;
-  class_id_t                       step1_class;
-  cells_t                          step1_cells;
-  logic         [ NUM_CLASSES-1:0] nonempty_after_step1;
+  logic         [ NUM_CLASSES-1:0] step1_onehot;
+  logic         [ NUM_CLASSES-1:0] head_visible;
+  cells_t                          head_cells                [NUM_CLASSES];
+  logic                            tx_credit;
   logic         [             3:0] disc_credits;
   logic                            want_low;
   logic                            take;
@@ -99,8 +100,8 @@ module sqm_top
   logic         [ NUM_CLASSES-1:0] eligible;
   logic                            discard_high;
   class_id_t                       victim_class;
+  logic         [ NUM_CLASSES-1:0] victim_onehot;
   logic                            removed_valid;
-  class_id_t                       removed_class;
   cells_t                          removed_cells;
   logic         [         OCC_W:0] occupancy;
   logic         [         OCC_W:0] high_cells;
@@ -251,11 +252,10 @@ module sqm_top
   logic                            vt_walker_valid_seen;
   logic                            vt_prefetch_valid_seen;
   logic                            discard_high_seen;
-  logic         [ NUM_CLASSES-1:0] step1_onehot;
-  logic         [ NUM_CLASSES-1:0] head_visible;
-  cells_t                          head_cells                [NUM_CLASSES];
-  logic                            tx_credit;
-  logic         [ NUM_CLASSES-1:0] victim_onehot;
+  logic         [ NUM_CLASSES-1:0] nonempty_after_step1;
+  class_id_t                       step1_class;
+  cells_t                          step1_cells;
+  class_id_t                       removed_class;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign virtual_time           = vt_virtual;
@@ -314,40 +314,41 @@ module sqm_top
       .NUM_CELLS        (NUM_CELLS),
       .NUM_DELAY_CLASSES(NUM_DELAY_CLASSES)
   ) u_admission (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
-      .i_init_done           (init_done),
-      .i_slot_phase          (slot_phase),
-      .i_enable              (enable),
-      .i_cycle               (cycle),
-      .i_delay_bound         (delay_bound),
-      .i_threshold           (threshold),
-      .i_enq_valid           (i_enq_valid),
-      .o_enq_ready           (o_enq_ready),
-      .i_enq_flow            (i_enq_flow),
-      .i_enq_length          (i_enq_length),
-      .i_enq_handle          (i_enq_handle),
-      .o_lookup_valid        (lookup_valid),
-      .o_lookup_flow         (lookup_flow),
-      .i_lookup_cfg          (lookup_cfg),
-      .o_cand                (cand),
-      .i_step1_valid         (step1_valid),
-      .i_step1_class         (step1_class),
-      .i_step1_cells         (step1_cells),
-      .i_nonempty_after_step1(nonempty_after_step1),
-      .i_disc_credits        (disc_credits),
-      .i_want_low            (want_low),
-      .o_take                (take),
-      .o_admit               (admit),
-      .o_invalid_discard     (invalid_discard),
-      .o_discard_due         (discard_due),
-      .o_discard_threshold   (discard_threshold),
-      .o_eligible            (eligible),
-      .i_removed_valid       (removed_valid),
-      .i_removed_class       (removed_class),
-      .i_removed_cells       (removed_cells),
-      .o_occupancy           (occupancy),
-      .o_high_cells          (high_cells)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_init_done        (init_done),
+      .i_slot_phase       (slot_phase),
+      .i_enable           (enable),
+      .i_cycle            (cycle),
+      .i_delay_bound      (delay_bound),
+      .i_threshold        (threshold),
+      .i_enq_valid        (i_enq_valid),
+      .o_enq_ready        (o_enq_ready),
+      .i_enq_flow         (i_enq_flow),
+      .i_enq_length       (i_enq_length),
+      .i_enq_handle       (i_enq_handle),
+      .o_lookup_valid     (lookup_valid),
+      .o_lookup_flow      (lookup_flow),
+      .i_lookup_cfg       (lookup_cfg),
+      .o_cand             (cand),
+      .i_head_visible     (head_visible),
+      .i_head_cells       (head_cells),
+      .i_tx_credit        (tx_credit),
+      .i_step1_valid      (step1_valid),
+      .i_step1_onehot     (step1_onehot),
+      .i_disc_credits     (disc_credits),
+      .i_want_low         (want_low),
+      .i_victim_onehot    (victim_onehot),
+      .o_take             (take),
+      .o_admit            (admit),
+      .o_invalid_discard  (invalid_discard),
+      .o_discard_due      (discard_due),
+      .o_discard_threshold(discard_threshold),
+      .o_eligible         (eligible),
+      .i_removed_valid    (removed_valid),
+      .i_removed_cells    (removed_cells),
+      .o_occupancy        (occupancy),
+      .o_high_cells       (high_cells)
   );
 
   // Loss calibration
