@@ -325,7 +325,7 @@ module sqm_admission
   assign admit_no_departure = cand_r.valid && !cand_r.invalid && fits_no_departure;
   assign credits_step2 = i_disc_credits - 4'(o_invalid_discard);
 
-  // A class admitted to in this slot is eligible as well as the classes with a head
+  // Eligible classes, with the class admitted in this slot
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       admitted_onehot[c] = admit_no_departure && (cand_r.class_id == class_id_t'(c));

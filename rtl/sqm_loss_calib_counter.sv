@@ -100,6 +100,7 @@ module sqm_loss_calib_counter
     q_neg_r              <= -q;
     q_less_one_r         <= q - ONE;
     q_less_two_r         <= q - TWO;
+    // -Q - 1.0 is ~Q - (1.0 - 1), one subtraction
     q_neg_less_one_r     <= ~q - (ONE - wide_t'(1));
     q_twice_less_one_r   <= (q <<< 1) - ONE;
     q_plus_lw_r          <= q + lw;
