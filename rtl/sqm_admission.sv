@@ -50,12 +50,13 @@ module sqm_admission
   localparam int unsigned OCC_SUM_W = OCC_W + 2;
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(IN_DEPTH);
   localparam logic [OCC_SUM_W-1:0] CELL_LIMIT = OCC_SUM_W'(NUM_CELLS);
+  localparam logic [OCC_SUM_W-1:0] EXCESS_LIMIT = OCC_SUM_W'(NUM_CELLS + 2 ** CELLS_W);
   localparam logic [OCC_SUM_W-1:0] FULL_MARK = OCC_SUM_W'(NUM_CELLS - FULL_MARGIN);
   localparam int unsigned CAND_W = $bits(adm_cand_t);
 
   typedef logic [OCC_SUM_W-1:0] occ_t;
 
-  // Adding a head's cells to the limit is an OR only for a power of two
+  // The excess over the limit is taken from the low bits of the sum
   if ((NUM_CELLS & (NUM_CELLS - 1)) != 0 || NUM_CELLS < 64) begin : g_bad_cells
     $error("sqm_admission needs NUM_CELLS to be a power of two of at least 64");
   end
@@ -117,6 +118,9 @@ module sqm_admission
   occ_t                        high_r;
   occ_t                        occupancy_cand_r;
   occ_t                        high_cand_r;
+  logic                        cand_fits_r;
+  logic                        excess_small_r;
+  cells_t                      excess_r;
   logic                        full_r;
   logic                        full_cand_r;
 
@@ -304,12 +308,13 @@ module sqm_admission
 
   assign o_cand = cand_r;
 
-  // Check the candidate against the buffer for no departure and each class's departure
-  assign fits_no_departure = (occupancy_cand_r <= CELL_LIMIT);
+  // Check the candidate against the buffer for no departure and each class's departure.
+  // A departure makes room only for an excess over the limit below 64 cells.
+  assign fits_no_departure = cand_fits_r;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      fits_departure[c] = (occupancy_cand_r <= (CELL_LIMIT | OCC_SUM_W'(i_head_cells[c])));
+      fits_departure[c] = cand_fits_r || (excess_small_r && (excess_r <= i_head_cells[c]));
     end
   end
 
@@ -396,6 +401,9 @@ module sqm_admission
       high_cand_r      <= '0;
       full_r           <= 1'b0;
       full_cand_r      <= 1'b0;
+      cand_fits_r      <= 1'b1;
+      excess_small_r   <= 1'b0;
+      excess_r         <= '0;
     end else if (phase_b) begin
       occupancy_r <= occupancy_nxt;
       high_r <= high_nxt;
@@ -405,6 +413,12 @@ module sqm_admission
       full_r <= removed_admitted ? (occupancy_r > FULL_MARK) : (occupancy_slot_r > FULL_MARK);
       full_cand_r <= removed_admitted ? (occupancy_r > FULL_MARK - occ_t'(next_cells)) :
           (occupancy_slot_r > FULL_MARK - occ_t'(next_cells));
+      cand_fits_r <= removed_admitted ? (occupancy_r <= CELL_LIMIT - occ_t'(next_cells)) :
+          (occupancy_slot_r <= CELL_LIMIT - occ_t'(next_cells));
+      excess_small_r <= removed_admitted ? (occupancy_r < EXCESS_LIMIT - occ_t'(next_cells)) :
+          (occupancy_slot_r < EXCESS_LIMIT - occ_t'(next_cells));
+      excess_r <= removed_admitted ? cells_t'(occupancy_r) + next_cells :
+          cells_t'(occupancy_slot_r) + next_cells;
     end
   end
 
@@ -475,7 +489,10 @@ module sqm_admission
     phase_a |-> (full_r == (occupancy_r > FULL_MARK)) && (!cand_r.valid ||
       ((occupancy_cand_r == occupancy_r + occ_t'(cand_r.cells)) &&
        (high_cand_r == high_r + (cand_r.class_id[0] ? occ_t'(cand_r.cells) : '0)) &&
-       (full_cand_r == (occupancy_cand_r > FULL_MARK))));
+       (full_cand_r == (occupancy_cand_r > FULL_MARK)) &&
+       (cand_fits_r == (occupancy_cand_r <= CELL_LIMIT)) &&
+       (excess_small_r == (occupancy_cand_r < EXCESS_LIMIT)) &&
+       (excess_r == cells_t'(occupancy_cand_r - CELL_LIMIT))));
   endproperty
   a_prepared :
   assert property (p_prepared);
