@@ -85,22 +85,22 @@ module sqm_top
   flow_cfg_t                       lookup_cfg;
   adm_cand_t                       cand;
   logic                            step1_valid;
-  class_id_t                       step1_class;
-  cells_t                          step1_cells;
-  logic         [ NUM_CLASSES-1:0] nonempty_after_step1;
+  logic         [ NUM_CLASSES-1:0] step1_onehot;
+  cells_t                          head_cells                [NUM_CLASSES];
+  logic                            tx_credit;
+  logic         [ NUM_CLASSES-1:0] eligible;
   logic         [             3:0] disc_credits;
   logic                            want_low;
   logic                            take;
   logic                            admit;
   logic                            invalid_discard;
   logic                            discard_due;
-  logic                            discard_run;
   logic         [ NUM_CLASSES-1:0] head_visible;
   logic                            discard_threshold;
   logic                            discard_high;
   class_id_t                       victim_class;
+  logic         [ NUM_CLASSES-1:0] victim_onehot;
   logic                            removed_valid;
-  class_id_t                       removed_class;
   cells_t                          removed_cells;
   logic         [         OCC_W:0] occupancy;
   logic         [         OCC_W:0] high_cells;
@@ -242,12 +242,11 @@ module sqm_top
   weight_t                         weight;
   flow_cfg_t                       cfg_rd_data;
   logic                            discard_high_seen;
-  // Every class that holds packets, wider than the visible heads that a discard needs.
-  logic         [ NUM_CLASSES-1:0] eligible;
-  // The admission side takes these when its decisions come from registered compares.
-  cells_t                          head_cells           [NUM_CLASSES];
-  logic                            tx_credit;
-  logic         [ NUM_CLASSES-1:0] step1_onehot;
+  // The admission decides from the one-hot winner and the visible heads.
+  class_id_t                       step1_class;
+  cells_t                          step1_cells;
+  logic         [ NUM_CLASSES-1:0] nonempty_after_step1;
+  class_id_t                       removed_class;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign virtual_time      = vt_virtual;
@@ -307,23 +306,6 @@ module sqm_top
       (i_paddr[APB_ADDR_W-1:2] == ADDR_CYCLE[APB_ADDR_W-1:2]);
   assign cycle_next = cycle_write ? i_pwdata : cycle + 1'b1;
 
-  // Run a due discard only on a class with a visible head
-  // A flow is a head from the second slot after its admission, so the eligibility that the
-  // admission offers, which counts every class that holds packets, is narrowed here.
-  always_comb begin
-    logic any_visible;
-    logic low_visible;
-    any_visible = 1'b0;
-    low_visible = 1'b0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      any_visible = any_visible || head_visible[c];
-      if (c % 2 == 0) begin
-        low_visible = low_visible || head_visible[c];
-      end
-    end
-    discard_run = discard_due && any_visible && (!discard_threshold || low_visible);
-  end
-
   // Admission
   sqm_admission #(
       .NUM_FLOWS        (NUM_FLOWS),
@@ -347,12 +329,14 @@ module sqm_top
       .o_lookup_flow         (lookup_flow),
       .i_lookup_cfg          (lookup_cfg),
       .o_cand                (cand),
+      .i_head_visible        (head_visible),
+      .i_head_cells          (head_cells),
+      .i_tx_credit           (tx_credit),
       .i_step1_valid         (step1_valid),
-      .i_step1_class         (step1_class),
-      .i_step1_cells         (step1_cells),
-      .i_nonempty_after_step1(nonempty_after_step1),
+      .i_step1_onehot        (step1_onehot),
       .i_disc_credits        (disc_credits),
       .i_want_low            (want_low),
+      .i_victim_onehot       (victim_onehot),
       .o_take                (take),
       .o_admit               (admit),
       .o_invalid_discard     (invalid_discard),
@@ -360,7 +344,6 @@ module sqm_top
       .o_discard_threshold   (discard_threshold),
       .o_eligible            (eligible),
       .i_removed_valid       (removed_valid),
-      .i_removed_class       (removed_class),
       .i_removed_cells       (removed_cells),
       .o_occupancy           (occupancy),
       .o_high_cells          (high_cells)
@@ -377,12 +360,13 @@ module sqm_top
       .i_target_ratio     (target_ratio),
       .i_admit            (admit),
       .i_admit_class      (cand.class_id),
-      .i_eligible         (head_visible),
-      .i_discard_run      (discard_run),
+      .i_eligible         (eligible),
+      .i_discard_run      (discard_due),
       .i_discard_threshold(discard_threshold),
       .o_want_low         (want_low),
       .o_discard_high     (discard_high),
       .o_victim_class     (victim_class),
+      .o_victim_onehot    (victim_onehot),
       .o_cnt              (cnt),
       .o_lw               (lw),
       .o_meter            (meter),
@@ -561,7 +545,7 @@ module sqm_top
       .i_take                (take),
       .i_admit               (admit),
       .i_invalid_discard     (invalid_discard),
-      .i_discard_due         (discard_run),
+      .i_discard_due         (discard_due),
       .i_discard_threshold   (discard_threshold),
       .i_victim_class        (victim_class),
       .o_head_visible        (head_visible),
