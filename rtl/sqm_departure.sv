@@ -33,10 +33,6 @@ module sqm_departure
     output class_id_t                   o_step1_class,
     output cells_t                      o_step1_cells,
     output logic      [NUM_CLASSES-1:0] o_nonempty_after_step1,
-    output logic      [NUM_CLASSES-1:0] o_step1_onehot,
-    output logic      [NUM_CLASSES-1:0] o_head_visible,
-    output cells_t                      o_head_cells          [NUM_CLASSES],
-    output logic                        o_tx_credit,
     output logic                        o_removed_valid,
     output class_id_t                   o_removed_class,
     output cells_t                      o_removed_cells,
@@ -401,17 +397,6 @@ module sqm_departure
   assign o_step1_onehot = depart ? edd_onehot : '0;
   assign o_step1_class  = edd_class;
   assign o_step1_cells = length_cells(departing_length);
-
-  // Heads and credit for the admission and discard decision
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      o_step1_onehot[c] = depart && (edd_class == class_id_t'(c));
-      o_head_visible[c] = head_valid[c];
-      o_head_cells[c]   = length_cells(head[c].length);
-    end
-  end
-
-  assign o_tx_credit = tx_credit;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin

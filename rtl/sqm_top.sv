@@ -86,7 +86,7 @@ module sqm_top
   adm_cand_t                       cand;
   logic                            step1_valid;
   logic         [ NUM_CLASSES-1:0] step1_onehot;
-  cells_t                          head_cells                [NUM_CLASSES];
+  cells_t                          head_cells           [NUM_CLASSES];
   logic                            tx_credit;
   logic         [ NUM_CLASSES-1:0] eligible;
   logic         [             3:0] disc_credits;
@@ -312,41 +312,41 @@ module sqm_top
       .NUM_CELLS        (NUM_CELLS),
       .NUM_DELAY_CLASSES(NUM_DELAY_CLASSES)
   ) u_admission (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
-      .i_init_done           (init_done),
-      .i_slot_phase          (slot_phase),
-      .i_enable              (enable),
-      .i_cycle               (cycle),
-      .i_delay_bound         (delay_bound),
-      .i_threshold           (threshold),
-      .i_enq_valid           (i_enq_valid),
-      .o_enq_ready           (o_enq_ready),
-      .i_enq_flow            (i_enq_flow),
-      .i_enq_length          (i_enq_length),
-      .i_enq_handle          (i_enq_handle),
-      .o_lookup_valid        (lookup_valid),
-      .o_lookup_flow         (lookup_flow),
-      .i_lookup_cfg          (lookup_cfg),
-      .o_cand                (cand),
-      .i_head_visible        (head_visible),
-      .i_head_cells          (head_cells),
-      .i_tx_credit           (tx_credit),
-      .i_step1_valid         (step1_valid),
-      .i_step1_onehot        (step1_onehot),
-      .i_disc_credits        (disc_credits),
-      .i_want_low            (want_low),
-      .i_victim_onehot       (victim_onehot),
-      .o_take                (take),
-      .o_admit               (admit),
-      .o_invalid_discard     (invalid_discard),
-      .o_discard_due         (discard_due),
-      .o_discard_threshold   (discard_threshold),
-      .o_eligible            (eligible),
-      .i_removed_valid       (removed_valid),
-      .i_removed_cells       (removed_cells),
-      .o_occupancy           (occupancy),
-      .o_high_cells          (high_cells)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_init_done        (init_done),
+      .i_slot_phase       (slot_phase),
+      .i_enable           (enable),
+      .i_cycle            (cycle),
+      .i_delay_bound      (delay_bound),
+      .i_threshold        (threshold),
+      .i_enq_valid        (i_enq_valid),
+      .o_enq_ready        (o_enq_ready),
+      .i_enq_flow         (i_enq_flow),
+      .i_enq_length       (i_enq_length),
+      .i_enq_handle       (i_enq_handle),
+      .o_lookup_valid     (lookup_valid),
+      .o_lookup_flow      (lookup_flow),
+      .i_lookup_cfg       (lookup_cfg),
+      .o_cand             (cand),
+      .i_head_visible     (head_visible),
+      .i_head_cells       (head_cells),
+      .i_tx_credit        (tx_credit),
+      .i_step1_valid      (step1_valid),
+      .i_step1_onehot     (step1_onehot),
+      .i_disc_credits     (disc_credits),
+      .i_want_low         (want_low),
+      .i_victim_onehot    (victim_onehot),
+      .o_take             (take),
+      .o_admit            (admit),
+      .o_invalid_discard  (invalid_discard),
+      .o_discard_due      (discard_due),
+      .o_discard_threshold(discard_threshold),
+      .o_eligible         (eligible),
+      .i_removed_valid    (removed_valid),
+      .i_removed_cells    (removed_cells),
+      .o_occupancy        (occupancy),
+      .o_high_cells       (high_cells)
   );
 
   // Loss calibration
