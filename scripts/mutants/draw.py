@@ -7,6 +7,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+from collections import Counter
 from pathlib import Path
 
 from mutants import ROOT, apply_row, build_check, read_table, source_lines, write_table
@@ -202,9 +203,12 @@ def check(row, scratch):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Add mutants to the table and recheck its rows")
+    parser = argparse.ArgumentParser(description="Remove dead rows from the mutant table or draw new ones")
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
-    parser.add_argument("--count", type=int, default=0, help="rows to add, half of them control")
+    action = parser.add_mutually_exclusive_group(required=True)
+    action.add_argument("--prune", action="store_true",
+                        help="remove the rows whose line is gone or whose mutant does not build")
+    action.add_argument("--live", type=int, metavar="N", help="draw rows until the table holds N live rows")
     parser.add_argument("--files", nargs="*", help="units to draw from (default every unit)")
     args = parser.parse_args()
 
@@ -214,61 +218,65 @@ def main():
 
     # Refuse to judge rows while an unmutated unit fails to build
     for file in sorted({row["file"] for row in rows} | set(args.files or [])):
+        if not (ROOT / file).exists():
+            continue
         error = build_check(ROOT / "rtl", file)
         if error:
             sys.exit(f"FAIL: unmutated {file} does not build: {error}")
 
-    # Follow moved lines and drop rows whose line is gone or whose mutant does not build
-    kept = []
+    # Find the rows whose line is gone or whose mutant does not build
+    dead = {}
     for row in rows:
-        lines = [text.strip() for text in source_lines(ROOT / "rtl", row["file"])]
-        if row["line"] > len(lines) or lines[row["line"] - 1] != row["old"]:
-            matches = [number for number, text in enumerate(lines, 1) if text == row["old"]]
-            if not matches:
-                print(f"remove {row['id']}: line gone from {row['file']}")
-                continue
-            nearest = min(matches, key=lambda number: abs(number - row["line"]))
-            print(f"move {row['id']}: {row['file']} line {row['line']} is now line {nearest}"
-                  f" (nearest of {len(matches)} with its old text)")
-            row["line"] = nearest
         error = check(row, scratch)
         if error:
-            print(f"remove {row['id']}: mutant does not build ({error})")
-            continue
-        kept.append(row)
+            dead[row["id"]] = error
+            print(f"dead {row['id']} {row['file']}: {error}")
+    live = [row for row in rows if row["id"] not in dead]
 
-    # Draw new lines, half control and half datapath
+    if args.prune:
+        shutil.rmtree(scratch)
+        write_table(args.table, live)
+        print(f"PASS: removed {len(dead)} rows, {len(live)} left in {args.table}")
+        return
+    if dead:
+        sys.exit(f"FAIL: {len(dead)} dead rows; remove them with --prune and commit that first")
+
+    # Draw new lines until the table holds the wanted live rows, half of them control
+    total = max(0, args.live - len(live))
+    control = min(total, max(0, (args.live + 1) // 2 - sum(row["kind"] == "control" for row in live)))
     files = args.files or sorted(f"rtl/{path.name}" for path in (ROOT / "rtl").glob("sqm_*.sv")
                                  if path.name not in EXCLUDED)
-    taken = {(row["file"], row["old"]) for row in kept}
-    pool = [line for line in candidates(files) if (line["file"], line["old"]) not in taken]
+    taken = {(row["file"], row["old"]) for row in live}
+    # Leave out lines whose text is not unique in their file, since a row is found by its old text
+    counts = {file: Counter(text.strip() for text in source_lines(ROOT / "rtl", file)) for file in files}
+    pool = [line for line in candidates(files)
+            if (line["file"], line["old"]) not in taken and counts[line["file"]][line["old"]] == 1]
     pairs = shuffle([(line["file"], line["line"], option) for line in pool for option in line["options"]])
     number = max([int(row["id"][1:]) for row in rows] + [0])
-    for kind, wanted in (("control", (args.count + 1) // 2), ("datapath", args.count // 2)):
+    for kind, wanted in (("control", control), ("datapath", total - control)):
         lines = shuffle([line for line in pool if line["kind"] == kind])
         added = 0
         for line in lines:
             if added == wanted:
                 break
             operator, new = next(o for f, n, o in pairs if (f, n) == (line["file"], line["line"]))
-            number += 1
             test = next(command for pattern, command in TESTS if re.search(pattern, line["file"]))
-            row = {"id": f"m{number:03d}", "file": line["file"], "line": line["line"], "old": line["old"],
+            row = {"id": f"m{number + 1:03d}", "file": line["file"], "line": line["line"], "old": line["old"],
                    "new": new, "operator": operator, "kind": kind, "test": test, "status": "drawn"}
             error = check(row, scratch)
             if error:
-                print(f"skip {line['file']}:{line['line']} {operator}: does not build ({error})")
-                number -= 1
+                print(f"skip {line['file']}:{line['line']} {operator}: {error}")
                 continue
+            number += 1
             print(f"add {row['id']} {kind} {row['file']}:{row['line']} {operator}")
-            kept.append(row)
+            live.append(row)
             added += 1
         if added < wanted:
             sys.exit(f"FAIL: only {added} of {wanted} {kind} lines could be drawn")
 
     shutil.rmtree(scratch)
-    write_table(args.table, kept)
-    print(f"PASS: {len(kept)} rows in {args.table}")
+    write_table(args.table, live)
+    print(f"PASS: {len(live)} live rows in {args.table}")
 
 
 if __name__ == "__main__":

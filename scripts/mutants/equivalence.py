@@ -2,6 +2,7 @@
 """Mutant equivalence proof with eqy"""
 
 import argparse
+import os
 import subprocess
 from pathlib import Path
 
@@ -17,9 +18,15 @@ read_slang -DSYNTHESIS {gate_files} --top {top} {params}
 prep -top {top}
 memory_map
 
+{match}
 [strategy sat]
 use sat
 depth {depth}
+
+[strategy sby]
+use sby
+depth {depth}
+engine smtbmc yices
 """
 
 
@@ -27,6 +34,8 @@ def main():
     parser = argparse.ArgumentParser(description="Prove a mutant equivalent to the unit it changes")
     parser.add_argument("id")
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the unit")
+    parser.add_argument("--nomatch", action="append", default=[],
+                        help="signal of the unit to prove inside its partition, such as a recoded state")
     parser.add_argument("--depth", type=int, default=5)
     parser.add_argument("--build", default=str(ROOT / "build/mutants/equivalence"))
     args = parser.parse_args()
@@ -42,15 +51,19 @@ def main():
     unit = Path(row["file"])
     files = [f"rtl/{name}" for name in (ROOT / "rtl/sqm.f").read_text().split()]
     params = " ".join(f"-G {param}" for param in args.param)
+    match = ""
+    if args.nomatch:
+        lines = "".join(f"gold-nomatch {name}\ngate-nomatch {name}\n" for name in args.nomatch)
+        match = f"[match {unit.stem}]\n{lines}\n"
     (work / "proof.eqy").write_text(EQY.format(
         gold_files=" ".join(str(ROOT / file) for file in files),
         gate_files=" ".join(str(work / "gate" / file) for file in files),
-        top=unit.stem, params=params, depth=args.depth))
-    result = subprocess.run(["eqy", "-f", "-d", str(work / "eqy"), str(work / "proof.eqy")],
-                            capture_output=True, text=True)
+        top=unit.stem, params=params, depth=args.depth, match=match))
+    command = ["eqy", "-j", str(os.cpu_count() or 1), "-f", "-d", str(work / "eqy"), str(work / "proof.eqy")]
+    result = subprocess.run(command, capture_output=True, text=True)
     (work / "eqy.log").write_text(result.stdout + result.stderr)
     verdict = "PASS" if result.returncode == 0 and "DONE (PASS" in result.stdout else "FAIL"
-    print(f"{verdict}: {args.id} {row['file']}:{row['line']} equivalence, see {work}/eqy.log")
+    print(f"{verdict}: {args.id} {row['file']} equivalence, see {work}/eqy.log")
     raise SystemExit(verdict != "PASS")
 
 

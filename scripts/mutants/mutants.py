@@ -42,15 +42,26 @@ def make_tree(destination):
                     ignore=lambda folder, names: ["build", ".git"] if Path(folder) == ROOT else [])
 
 
-# Apply one row to a tree, only where the old text sits exactly at its line
+# Find the line of a row by its old text, which must occur exactly once
+def locate(tree, row):
+    if not (Path(tree) / row["file"]).exists():
+        return None, f"line gone: {row['file']} no longer exists"
+    lines = source_lines(Path(tree) / "rtl", row["file"])
+    matches = [number for number, text in enumerate(lines, 1) if text.strip() == row["old"]]
+    if len(matches) == 1:
+        return matches[0], None
+    return None, f"line gone: the old text occurs {len(matches)} times in {row['file']}"
+
+
+# Apply one row to a tree
 def apply_row(tree, row):
+    number, error = locate(tree, row)
+    if error:
+        return error
     path = Path(tree) / row["file"]
     lines = path.read_text().split("\n")
-    index = row["line"] - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return f"old text not found at {row['file']}:{row['line']}"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
     path.write_text("\n".join(lines))
     return None
 

@@ -6,6 +6,7 @@ import os
 import re
 import signal
 import subprocess
+import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -13,16 +14,19 @@ from pathlib import Path
 from mutants import ROOT, apply_row, build_check, make_tree, read_table, write_table
 
 KNOWN_SURVIVORS = ROOT / "dv/mutants/known_survivors.txt"
+VERDICTS = ("equivalent", "waived", "open")
+MOST_WAIVED = 2
 
 # Each test prints one of these once its build is done and its first case starts
 RUN_STARTED = re.compile(r"^(loss_calib: \d+ delay classes, seed|run: |== run )", re.M)
 
 
 # Run one test command in a tree and judge it: pass, fail, no-build or timeout
-def run_test(tree, command, timeout, log):
+def run_test(tree, command, timeout, log, environment):
     start = time.time()
     process = subprocess.Popen(["bash", "-c", command], cwd=tree, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True,
+                               env=environment)
     try:
         output = process.communicate(timeout=timeout)[0]
         verdict = "pass" if process.returncode == 0 else "fail"
@@ -36,15 +40,6 @@ def run_test(tree, command, timeout, log):
     return verdict, int(time.time() - start)
 
 
-def baseline(index, command, build, timeout):
-    tree = build / f"baseline{index}"
-    make_tree(tree)
-    verdict, seconds = run_test(tree, command, timeout, tree / "test.log")
-    prune(tree)
-    print(f"baseline {verdict:9} {command} ({seconds} s, {tree}/test.log)", flush=True)
-    return verdict
-
-
 # Keep only the logs of a finished test, because each build takes hundreds of megabytes
 def prune(tree):
     for path in sorted((Path(tree) / "build").rglob("*"), reverse=True):
@@ -55,31 +50,68 @@ def prune(tree):
             path.unlink()
 
 
-def mutant(row, build, timeout, usable, keep):
+def baseline(index, command, build, timeout, environment):
+    tree = build / f"baseline{index}"
+    make_tree(tree)
+    environment = dict(environment, STOP_ON_FAIL="0")
+    verdict, seconds = run_test(tree, command, timeout, tree / "test.log", environment)
+    prune(tree)
+    print(f"baseline {verdict:9} {command} ({seconds} s, {tree}/test.log)", flush=True)
+    return verdict
+
+
+def mutant(row, build, timeout, baselines, environment, keep):
     tree = build / row["id"]
     make_tree(tree)
     error = apply_row(tree, row)
     if error:
-        status, detail = "stale", error
-    elif not usable[row["test"]]:
-        status, detail = "untested", "the unmutated test does not pass"
+        status, detail = "gone", f"{error}; remove the row with scripts/mutants/draw.py --prune"
     elif build_error := build_check(tree / "rtl", row["file"]):
         status, detail = "no-build", build_error
     else:
-        verdict, seconds = run_test(tree, row["test"], timeout, tree / "test.log")
+        verdict, seconds = run_test(tree, row["test"], timeout, tree / "test.log", environment)
         status = {"pass": "survived", "fail": "killed"}.get(verdict, verdict)
         detail = f"{seconds} s, {tree}/test.log"
         if not keep:
             prune(tree)
-    print(f"{row['id']} {status:9} {row['file']}:{row['line']} {row['operator']} ({detail})", flush=True)
+        # A kill counts only where the test passes without the mutant
+        if status == "killed" and baselines[row["test"]].result() != "pass":
+            status, detail = "untested", "the unmutated test does not pass"
+    print(f"{row['id']} {status:9} {row['file']} {row['operator']} ({detail})", flush=True)
     return status
+
+
+# Read the survivors: id, verdict and reason, and the proof arguments of an equivalent one
+def read_survivors():
+    survivors = {}
+    for number, line in enumerate(KNOWN_SURVIVORS.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3 or fields[1] not in VERDICTS:
+            sys.exit(f"FAIL: {KNOWN_SURVIVORS} line {number} is not 'id verdict reason'")
+        reason, _, proof = fields[2].partition(" proof: ")
+        if fields[1] == "equivalent" and not proof:
+            sys.exit(f"FAIL: {KNOWN_SURVIVORS} line {number} names no proof")
+        survivors[fields[0]] = {"verdict": fields[1], "reason": reason, "proof": proof.split()}
+    return survivors
+
+
+# Run the eqy proof of a survivor listed as equivalent
+def prove(row, survivor, build):
+    command = [sys.executable, str(ROOT / "scripts/mutants/equivalence.py"), row["id"],
+               "--build", str(build / "equivalence"), *survivor["proof"]]
+    result = subprocess.run(command, capture_output=True, text=True)
+    print(result.stdout.strip() or result.stderr.strip(), flush=True)
+    return "equivalent" if result.returncode == 0 else "survived"
 
 
 def main():
     parser = argparse.ArgumentParser(description="Apply each mutant to a copy and run its test")
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
     parser.add_argument("--build", default=str(ROOT / "build/mutants"))
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                        help="mutants at once, each test using two jobs")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per test")
     parser.add_argument("--keep", action="store_true", help="keep the build products of each mutant")
     parser.add_argument("--update", action="store_true", help="write the results into the status column")
@@ -88,17 +120,33 @@ def main():
 
     rows = [row for row in read_table(args.table) if not args.ids or row["id"] in args.ids]
     if not rows:
-        raise SystemExit("FAIL: no mutants to run")
+        sys.exit("FAIL: no mutants to run")
+    survivors = read_survivors()
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
-    # Check every named test passes on unmutated copies first
+    # Share one compiler cache between the copies, and stop a top-level list at its first failure
+    environment = dict(os.environ, STOP_ON_FAIL="1", JOBS="2",
+                       CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache")))
+
+    # Run the unmodified tests beside the mutants, and the longest tests first
     commands = sorted({row["test"] for row in rows})
+    rows.sort(key=lambda row: "run_regress" not in row["test"])
     print(f"mutants: {len(rows)} rows, {len(commands)} tests, {args.jobs} jobs", flush=True)
     with ThreadPoolExecutor(args.jobs) as pool:
-        verdicts = pool.map(lambda pair: baseline(*pair, build, args.timeout), enumerate(commands, 1))
-        usable = {command: verdict == "pass" for command, verdict in zip(commands, verdicts)}
-        statuses = list(pool.map(lambda row: mutant(row, build, args.timeout, usable, args.keep), rows))
+        baselines = {command: pool.submit(baseline, index, command, build, args.timeout, environment)
+                     for index, command in enumerate(commands, 1)}
+        futures = [pool.submit(mutant, row, build, args.timeout, baselines, environment, args.keep)
+                   for row in rows]
+        statuses = [future.result() for future in futures]
+        usable = {command: future.result() == "pass" for command, future in baselines.items()}
+
+    # Prove the survivors listed as equivalent, and hold the others to their listing
+    for index, (row, status) in enumerate(zip(rows, statuses)):
+        if status == "survived" and not usable[row["test"]]:
+            statuses[index] = "untested"
+        elif status == "survived" and survivors.get(row["id"], {}).get("verdict") == "equivalent":
+            statuses[index] = prove(row, survivors[row["id"]], build)
 
     if args.update:
         table = read_table(args.table)
@@ -107,20 +155,22 @@ def main():
             row["status"] = results.get(row["id"], row["status"])
         write_table(args.table, table)
 
-    # Survivors listed as known issues are reported but do not fail the run
-    known = {}
-    if KNOWN_SURVIVORS.exists():
-        for line in KNOWN_SURVIVORS.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                known[line.split()[0]] = line.split(None, 1)[1] if " " in line.strip() else ""
+    # Survivors listed as waived or open are reported but do not fail the run
+    waived = [key for key, survivor in survivors.items() if survivor["verdict"] == "waived"]
+    known = 0
     for row, status in zip(rows, statuses):
-        if status == "survived" and row["id"] in known:
-            print(f"KNOWN-SURVIVED {row['id']}: {known[row['id']]}")
-    killed = statuses.count("killed")
-    listed = sum(1 for row, status in zip(rows, statuses) if status == "survived" and row["id"] in known)
-    failed = len(statuses) - killed - listed
-    print(f"{'PASS' if failed == 0 else 'FAIL'}: {killed} passed, {failed} failed, {listed} known")
-    raise SystemExit(failed != 0)
+        survivor = survivors.get(row["id"])
+        if status == "survived" and survivor and survivor["verdict"] != "equivalent":
+            print(f"KNOWN-SURVIVED {row['id']} ({survivor['verdict']}): {survivor['reason']}")
+            known += 1
+    passed = sum(status in ("killed", "equivalent") for status in statuses)
+    failed = len(statuses) - passed - known
+    if len(waived) > MOST_WAIVED:
+        print(f"FAIL: {len(waived)} survivors are waived, at most {MOST_WAIVED} may be")
+        failed += 1
+    print("summary: " + ", ".join(f"{statuses.count(s)} {s}" for s in sorted(set(statuses))))
+    print(f"{'PASS' if failed == 0 else 'FAIL'}: {passed} passed, {failed} failed, {known} known")
+    sys.exit(failed != 0)
 
 
 if __name__ == "__main__":

@@ -10,7 +10,7 @@ is a one-line change to one RTL line. It is applied to a copy of the source tree
 |---|---|
 | `id` | Mutant name (`m001` on), never reused while the row stays |
 | `file` | RTL file, relative to the repository root |
-| `line` | Line number in that file |
+| `line` | Line number in that file when the row was drawn, for reference only |
 | `old` | Exact text of the line, without its indentation |
 | `new` | Text that replaces it |
 | `operator` | Fault from the operator list below |
@@ -18,8 +18,12 @@ is a one-line change to one RTL line. It is applied to a copy of the source tree
 | `test` | Command, run from the root of the copy, that must fail on the mutant |
 | `status` | `drawn` until run, then the result of the last run |
 
+The tools find the line of a row by its old text, so a row follows its line when the file is
+edited above it. The old text must occur exactly once in the file. When it occurs nowhere, or more
+than once, the row has lost its line.
+
 A control line is a condition (`if`), or an assignment of a state, of a one-bit decision or of a
-comparison. Every other line is datapath. Half of the rows of each draw are control lines.
+comparison. Every other line is datapath. Half of the rows of the table are control lines.
 
 ## Operators
 
@@ -39,24 +43,33 @@ The fault of a line is chosen from this fixed list, among the operators that app
 | `next_enum_value` | a state or other enum constant replaced by the next member of its type |
 
 Operators inside index brackets are left alone, and so are assertions, declarations and the
-`ifndef SYNTHESIS` blocks. The packages, the RAM wrappers and the FIFO are not drawn from.
+`ifndef SYNTHESIS` blocks. The packages, the RAM wrappers and the FIFO are not drawn from, and
+neither is a line whose text occurs more than once in its file.
 
-## Drawing
+## Keeping the table
+
+The table is committed before any of its rows is run. Later draws only add rows, and a row leaves
+the table in two cases only: its line is gone, or its mutant no longer elaborates with Verilator.
+Two commands keep it.
 
 ```
-scripts/mutants/draw.py --count 30
+scripts/mutants/draw.py --prune
 ```
 
-The script picks lines with `shuf --random-source=dv/tests/cases/mutant_random_source.hex`, so a draw from the
-same RTL always gives the same rows. You can restrict it to some units with `--files`. It first
-checks the rows already in the table and only then adds `--count` new ones. A row leaves the table
-only in two cases, and the script prints the reason for each:
+This removes every row whose line is gone or whose mutant does not build, and prints one line per
+removed row with its reason. Commit the smaller table on its own and copy those lines into the
+commit message.
 
-- its old text is no longer in the file (a row whose line has moved follows it, to the nearest
-  line with the same text);
-- its mutant no longer elaborates with Verilator.
+```
+scripts/mutants/draw.py --live 30
+```
 
-Rows are never redrawn. Commit the table before it is first run.
+This draws new rows until the table holds 30 live rows, so that half of them are control lines.
+It refuses to run while a row of the table is dead, so you prune first. The lines are picked with
+`shuf --random-source=dv/tests/cases/mutant_random_source.hex` from every unit, or from the units
+given with `--files`, so a draw from the same RTL always gives the same rows. A mutant of the loss
+calibration or of the calendar gets that unit's test, and every other mutant gets the top-level
+quick list `dv/tests/cases/mutant_quick.txt`. Commit the table before you run the new rows.
 
 ## Running
 
@@ -65,20 +78,41 @@ scripts/mutants/run.py --update
 ```
 
 Each row gets its own copy of the working tree with the change applied, and its test runs there.
-The old text must sit exactly at the recorded line, or the row is reported as `stale`. Each test
-command first runs once on an unmodified copy, and its mutants are reported as `untested` if that
-baseline fails. The rows run in parallel (`--jobs`), each with a wall-clock limit (`--timeout`,
-in seconds).
+Every test command also runs once on an unmodified copy, beside the mutants, and a mutant counts as
+killed only where that baseline passes. A top-level list stops at its first failing run. The copies
+share one ccache folder (`build/ccache`), so a mutant recompiles only the C++ that its change
+touches. The rows run in parallel (`--jobs`, each test with two jobs), each with a wall-clock limit
+(`--timeout`, in seconds).
 
 | Result | Meaning | Counted as |
 |---|---|---|
 | `killed` | the test failed, including a testbench watchdog | passed |
+| `equivalent` | the test passed and the eqy proof listed for the row passed | passed |
 | `survived` | the test passed | failed |
 | `no-build` | the mutant does not elaborate, or the test failed before its first case | failed |
 | `timeout` | the wall-clock limit was reached | failed |
-| `stale` | the old text is not at its line | failed |
+| `gone` | the old text does not occur exactly once in its file | failed |
 | `untested` | the test fails without the mutant | failed |
 
 The script prints one line per mutant and ends with the count of passed and failed rows.
-A survivor gets a new test that kills it, or a proof with eqy or mcy that it is equivalent to the
-design. At most two survivors may be waived, each with its reason in this file.
+
+## Survivors
+
+A survivor gets a new test that kills it, or a proof with eqy that it is equivalent to the design.
+The new tests are in `dv/tb/sqm_tests_mutants.svh`, and their runs in
+`dv/tests/cases/mutant_tests.txt`, which `make test` also runs.
+
+`known_survivors.txt` lists the survivors that have no killing test, one line each: the id, the
+verdict (`equivalent`, `waived` or `open`) and the reason. An equivalent row ends with the
+arguments of its proof after `proof:`, and `run.py` runs that proof whenever the row survives:
+
+```
+scripts/mutants/equivalence.py m012 --param NUM_FLOWS=4 --param NUM_CELLS=4 \
+  --param NUM_CLASSES=2 --param BUCKETS_PER_ZONE=2 --nomatch access_r
+```
+
+The proof reads the changed unit alone at the given parameters with `read_slang` into eqy. Use
+`--nomatch` for a register whose encoding the mutant changes, so that eqy proves it inside its
+partition by induction rather than matching it by name. A waived or open survivor is reported by
+`make mutants` but does not fail it, and it stands in `doc/known_issues.rst`. At most two survivors
+may be waived, and the run fails when more are.
