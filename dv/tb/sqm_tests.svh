@@ -897,6 +897,7 @@ initial begin
   rst_n = 0;
   reset_block(4 + $urandom % 8);
   case (test_name)
+    "shift_after_disable": test_shift_after_disable();
     "one_class": test_one_class();
     "all_classes": test_all_classes();
     "random_init": test_all_classes();

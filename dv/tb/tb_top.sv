@@ -197,5 +197,6 @@ module tb_top
   );
 
   `include "sqm_tests.svh"
+  `include "sqm_tests_mutants.svh"
 
 endmodule
