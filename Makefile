@@ -32,13 +32,19 @@ TEST_calendar := dv/unit/calendar/run.sh
 TEST_loss_calib := make -C dv/unit/loss_calib test
 TEST_conservation := formal/conservation/run_sim.sh
 
-REGRESSION := dv/run_regress.sh
+# Top-level lists, run on coverage builds so that make coverage reads their data
+REGRESS_LISTS := dv/tests/cases/regress.txt dv/tests/cases/mutant_tests.txt
+REGRESSION := COVERAGE=1 dv/run_regress.sh $(REGRESS_LISTS)
 
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
+# Proofs, one target each
+FORMAL_PROOFS = $(sort $(wildcard formal/*/*.sby))
+FORMAL_TARGETS = $(patsubst %.sby,formal-%,$(notdir $(FORMAL_PROOFS)))
+
 .PHONY: help lint elab test long formal coverage mutants synth check-filelist check-unit-tests \
-	$(LINT_VERILATOR) $(LINT_SLANG) lint-format
+	$(LINT_VERILATOR) $(LINT_SLANG) lint-format $(FORMAL_TARGETS)
 
 help:
 	@echo "Targets: lint elab test long formal coverage mutants synth"
@@ -97,34 +103,31 @@ test: check-filelist check-unit-tests
 
 # Acceptance runs of the exact schedule, 20 seeds of 200,000 packets (outside CI)
 long: check-filelist
-	BUILD_DIR=$(BUILD_DIR)/long RUN_TIMEOUT=7200 $(REGRESSION) dv/tests/cases/long.txt
+	BUILD_DIR=$(BUILD_DIR)/long RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/long.txt
 
-# Run every proof
-FORMAL_PROOFS = $(sort $(wildcard formal/*/*.sby))
-
-formal:
+# Run every proof, each in its own folder
+formal: $(FORMAL_TARGETS)
 	@test -n "$(FORMAL_PROOFS)" || { echo "FAIL: no proof under formal/"; exit 1; }
-	@status=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  name=$$(basename $$proof .sby); \
-	  echo "cd $$(dirname $$proof) && sby -f -d $(CURDIR)/$(BUILD_DIR)/formal/$$name $$name.sby"; \
-	  if (cd $$(dirname $$proof) && sby -f -d $(CURDIR)/$(BUILD_DIR)/formal/$$name $$name.sby >/dev/null); then \
-	    echo "PASS: $$name"; \
-	  else \
-	    tail -n 5 $(BUILD_DIR)/formal/$$name/logfile.txt; \
-	    echo "FAIL: $$name"; \
-	    status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	@echo "PASS: formal"
 
-# Line and branch coverage of the top-level regression
+$(FORMAL_TARGETS): formal-%:
+	@proof=$(filter %/$*.sby,$(FORMAL_PROOFS)); \
+	echo "cd $$(dirname $$proof) && sby -f -d $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby"; \
+	if (cd $$(dirname $$proof) && sby -f -d $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby >/dev/null); then \
+	  echo "PASS: $*"; \
+	else \
+	  tail -n 5 $(BUILD_DIR)/formal/$*/logfile.txt; \
+	  echo "FAIL: $*"; \
+	  exit 1; \
+	fi
+
+# Line and branch coverage of the top-level regression, reusing the data of make test
 coverage: check-filelist
-	scripts/coverage.sh
+	scripts/coverage.sh $(REGRESS_LISTS)
 
 # Apply each mutant of the table to a copy and run its test
 mutants: check-filelist
-	scripts/mutants/run.py --jobs $$(nproc) --timeout 1500
+	scripts/mutants/run.py --jobs $$((($$(nproc) + 1) / 2)) --timeout 1500
 
 # Synthesize and time the default build (outside CI)
 synth: check-filelist

@@ -4,21 +4,42 @@
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-build_dir=${BUILD_DIR:-$root/build/verif}
-list=${1:-$root/dv/tests/cases/regress.txt}
+build_dir=$(mkdir -p "${BUILD_DIR:-$root/build/verif}" && cd "${BUILD_DIR:-$root/build/verif}" && pwd)
 known=$root/dv/tests/cases/known_failures.txt
 jobs=${JOBS:-$(nproc)}
 run_timeout=${RUN_TIMEOUT:-1200}
+coverage=${COVERAGE:-0}
+stop_on_fail=${STOP_ON_FAIL:-0}
+lists=()
+for list in "${@:-$root/dv/tests/cases/regress.txt}"; do
+  lists+=("$(realpath -m "$list")")
+done
 
+# Sources are named relative to the root, so that the generated C++ is the
+# same in every copy of the tree and ccache can reuse it across mutant copies.
+cd "$root" || exit 1
 tb_files=(
-  "$root/dv/model/sqm_model_pkg.sv"
-  "$root/dv/tb/sqm_tb_pkg.sv"
-  "$root/dv/tb/sqm_apb_bfm.sv"
-  "$root/dv/tb/sqm_fabric_bfm.sv"
-  "$root/dv/tb/sqm_mac_bfm.sv"
-  "$root/dv/tb/sqm_bufmgr_bfm.sv"
-  "$root/dv/tb/sqm_scoreboard.sv"
+  dv/model/sqm_model_pkg.sv
+  dv/tb/sqm_tb_pkg.sv
+  dv/tb/sqm_apb_bfm.sv
+  dv/tb/sqm_fabric_bfm.sv
+  dv/tb/sqm_mac_bfm.sv
+  dv/tb/sqm_bufmgr_bfm.sv
+  dv/tb/sqm_scoreboard.sv
 )
+build_flags=(--binary --timing --assert -Wall -Wno-fatal -O3 --output-split-cfuncs 2000
+  --timescale 1ps/1ps --x-assign unique --x-initial unique)
+cover_files=()
+if [ "$coverage" = 1 ]; then
+  build_flags+=(--coverage-line --coverage-user)
+  cover_files=(dv/coverage/sqm_cover_points.sv)
+fi
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  export CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
 
 config_params() {
   case "$1" in
@@ -30,11 +51,21 @@ config_params() {
   esac
 }
 
+# Gather the runs of every list
+for list in "${lists[@]}"; do
+  [ -f "$list" ] || {
+    echo "FAIL list $list is missing"
+    exit 1
+  }
+done
+runs=$build_dir/runs.list
+grep -hv '^\s*#' "${lists[@]}" | awk 'NF' >"$runs"
+
 # Check the reference model alone
 echo "== model test"
 mkdir -p "$build_dir/model"
 if ! verilator --binary --timing -Wall -j 0 -Mdir "$build_dir/model/obj" --top-module sqm_model_test \
-  -o sqm_model_test "$root/dv/model/sqm_model_pkg.sv" "$root/dv/model/sqm_model_test.sv" \
+  -o sqm_model_test dv/model/sqm_model_pkg.sv dv/model/sqm_model_test.sv \
   >"$build_dir/model/build.log" 2>&1; then
   echo "FAIL model test build, see $build_dir/model/build.log"
   exit 1
@@ -46,28 +77,25 @@ if ! "$build_dir/model/obj/sqm_model_test" >"$build_dir/model/run.log" 2>&1 ||
 fi
 grep '^PASS' "$build_dir/model/run.log"
 
-# Build each configuration named in the list
-if [ ! -f "$root/rtl/sqm.f" ] || [ ! -f "$root/rtl/sqm_top.sv" ]; then
+# Build each configuration named in the lists
+if [ ! -f rtl/sqm.f ] || [ ! -f rtl/sqm_top.sv ]; then
   echo "FAIL rtl/sqm.f or rtl/sqm_top.sv is missing"
   exit 1
 fi
-configs=$(grep -v '^\s*#' "$list" | awk 'NF {print $1}' | sort -u)
+configs=$(awk '{print $1}' "$runs" | sort -u)
 build_one() {
   local config=$1 flows cells classes buckets
   read -r flows cells classes buckets <<<"$(config_params "$config")"
   mkdir -p "$build_dir/$config"
-  (cd "$root" && verilator --binary --timing --assert -Wall -Wno-fatal -O3 -j 0 \
-    --timescale 1ps/1ps --x-assign unique --x-initial unique \
-    -Mdir "$build_dir/$config/obj" --top-module tb_top -o tb \
+  verilator "${build_flags[@]}" -j "$jobs" -Mdir "$build_dir/$config/obj" --top-module tb_top -o tb \
     -GNUM_FLOWS="$flows" -GNUM_CELLS="$cells" -GNUM_DELAY_CLASSES="$classes" \
-    -GBUCKETS_PER_ZONE="$buckets" -I"$root/dv/tb" \
-    "${tb_files[@]}" -F "$root/rtl/sqm.f" "$root/dv/tb/tb_top.sv") \
-    >"$build_dir/$config/build.log" 2>&1
+    -GBUCKETS_PER_ZONE="$buckets" -Idv/tb "${tb_files[@]}" -F rtl/sqm.f dv/tb/tb_top.sv \
+    "${cover_files[@]}" >"$build_dir/$config/build.log" 2>&1
 }
 pids=()
 for config in $configs; do
   if ! params=$(config_params "$config"); then
-    echo "FAIL unknown configuration $config in $list"
+    echo "FAIL unknown configuration $config in ${lists[*]}"
     exit 1
   fi
   echo "== build $config (flows, cells, delay classes, buckets: $params)"
@@ -87,13 +115,15 @@ for config in $configs; do
 done
 [ $build_failed -eq 0 ] || exit 1
 
-# Run one line of the list
+# Run one line of the lists, with its own coverage file in a coverage build
 run_one() {
   local line="$1"
-  local config test seed args log start status verdict
+  local config test seed args log data start status verdict
   read -r config test seed args <<<"$line"
   log="$build_dir/$config/logs/$test.$seed.log"
+  data="$build_dir/coverage/$config.$test.$seed.dat"
   mkdir -p "$(dirname "$log")"
+  [ "$coverage" = 1 ] && args="$args +verilator+coverage+file+$data"
   start=$(date +%s)
   # shellcheck disable=SC2086
   (cd "$build_dir/$config" && timeout "$run_timeout" ./obj/tb +test="$test" +seed="$seed" $args) \
@@ -102,28 +132,40 @@ run_one() {
   verdict=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)
   if [ $status -eq 0 ] && [[ "$verdict" == PASS* ]]; then
     echo "PASS $config $test $seed ($(($(date +%s) - start)) s)"
-  else
-    if [ -z "$verdict" ]; then
-      verdict="no verdict (exit $status): $(grep -m1 -E '%Error|%Fatal' "$log"), see $log"
-    fi
-    if grep -qE "^$config $test $seed( |$)" "$known" 2>/dev/null; then
-      echo "KNOWN-FAIL $config $test $seed: $verdict"
-    else
-      echo "FAIL $config $test $seed: $verdict"
-    fi
+    return 0
   fi
+  # Keep coverage of passing runs only
+  rm -f "$data"
+  if [ -z "$verdict" ]; then
+    verdict="no verdict (exit $status): $(grep -m1 -E '%Error|%Fatal' "$log"), see $log"
+  fi
+  if grep -qE "^$config $test $seed( |$)" "$known" 2>/dev/null; then
+    echo "KNOWN-FAIL $config $test $seed: $verdict"
+    return 0
+  fi
+  echo "FAIL $config $test $seed: $verdict"
+  # Exit status 255 makes xargs start no further run
+  [ "$stop_on_fail" = 1 ] && exit 255
+  return 0
 }
 export -f run_one
-export build_dir known run_timeout
+export build_dir known run_timeout coverage stop_on_fail
 
-echo "== run $(grep -cv '^\s*#\|^\s*$' "$list") tests on $jobs jobs"
-results=$(mktemp)
-grep -v '^\s*#' "$list" | awk 'NF' | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} |
-  tee "$results"
+rm -rf "$build_dir/coverage"
+mkdir -p "$build_dir/coverage"
+echo "== run $(wc -l <"$runs") tests on $jobs jobs"
+results=$build_dir/results.txt
+xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} <"$runs" | tee "$results"
 
 passed=$(grep -c '^PASS' "$results")
 failed=$(grep -c '^FAIL\|^KNOWN-FAIL' "$results")
 unexpected=$(grep -c '^FAIL' "$results")
-rm -f "$results"
+missing=$(($(wc -l <"$runs") - passed - failed))
+if [ "$missing" -gt 0 ]; then
+  echo "FAIL $missing runs not started after the first failure"
+  unexpected=$((unexpected + missing))
+  failed=$((failed + missing))
+fi
+[ "$coverage" = 1 ] && printf '%s\n' "${lists[@]}" >"$build_dir/coverage/lists.txt"
 echo "$passed passed, $failed failed ($((failed - unexpected)) known)"
 [ "$unexpected" -eq 0 ]

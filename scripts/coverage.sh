@@ -4,33 +4,16 @@
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-build_dir=${BUILD_DIR:-$root/build/coverage}
-list=${1:-$root/dv/tests/cases/regress.txt}
-known=$root/dv/tests/cases/known_failures.txt
+build_dir=$(realpath -m "${BUILD_DIR:-$root/build/verif}")
+lists=()
+for list in "${@:-$root/dv/tests/cases/regress.txt}"; do
+  lists+=("$(realpath -m "$list")")
+done
 exclusions=$root/dv/coverage/exclusions.txt
 cover_points=$root/dv/coverage/cover_points.md
-jobs=${JOBS:-4}
-run_timeout=${RUN_TIMEOUT:-1200}
 target=${TARGET:-90}
 start=$SECONDS
-
-tb_files=(
-  "$root/dv/model/sqm_model_pkg.sv"
-  "$root/dv/tb/sqm_tb_pkg.sv"
-  "$root/dv/tb/sqm_apb_bfm.sv"
-  "$root/dv/tb/sqm_fabric_bfm.sv"
-  "$root/dv/tb/sqm_mac_bfm.sv"
-  "$root/dv/tb/sqm_bufmgr_bfm.sv"
-  "$root/dv/tb/sqm_scoreboard.sv"
-)
-
-config_params() {
-  case "$1" in
-    default) echo "16384 16384 4 4096" ;;
-    min) echo "1024 2048 2 1024" ;;
-    *) return 1 ;;
-  esac
-}
+cd "$root" || exit 1
 
 # Check the tools and inputs
 for tool in verilator verilator_coverage python3; do
@@ -39,90 +22,33 @@ for tool in verilator verilator_coverage python3; do
     exit 1
   }
 done
-for file in "$list" "$exclusions" "$cover_points" "$root/rtl/sqm.f"; do
+for file in "${lists[@]}" "$exclusions" "$cover_points" rtl/sqm.f; do
   [ -f "$file" ] || {
     echo "FAIL: $file is missing"
     exit 1
   }
 done
-rm -rf "$build_dir/data" "$build_dir/annotate"
-mkdir -p "$build_dir/data"
 
-# Copy the RTL, so that the report and the annotation read what was built
-rm -rf "$build_dir/rtl"
-cp -r "$root/rtl" "$build_dir/rtl"
-
-# Build each configuration with coverage, two build jobs each
-configs=$(grep -v '^\s*#' "$list" | awk 'NF {print $1}' | sort -u)
-build_one() {
-  local config=$1 flows cells classes buckets
-  read -r flows cells classes buckets <<<"$(config_params "$config")"
-  mkdir -p "$build_dir/$config"
-  (cd "$root" && verilator --binary --timing --assert -Wall -Wno-fatal -O3 -j 2 \
-    --coverage-line --coverage-user \
-    --timescale 1ps/1ps --x-assign unique --x-initial unique \
-    -Mdir "$build_dir/$config/obj" --top-module tb_top -o tb \
-    -GNUM_FLOWS="$flows" -GNUM_CELLS="$cells" -GNUM_DELAY_CLASSES="$classes" \
-    -GBUCKETS_PER_ZONE="$buckets" -I"$root/dv/tb" \
-    "${tb_files[@]}" -F "$build_dir/rtl/sqm.f" "$root/dv/tb/tb_top.sv" \
-    "$root/dv/coverage/sqm_cover_points.sv") \
-    >"$build_dir/$config/build.log" 2>&1
-}
-pids=()
-for config in $configs; do
-  config_params "$config" >/dev/null || {
-    echo "FAIL: unknown configuration $config in $list"
+# Reuse the coverage of the last regression when it ran these lists and no
+# source has changed since, otherwise run the regression with coverage here
+lists_done=$build_dir/coverage/lists.txt
+if [ -f "$lists_done" ] && [ "$(cat "$lists_done")" = "$(printf '%s\n' "${lists[@]}")" ] &&
+  [ -z "$(find rtl dv -newer "$lists_done" -print -quit)" ]; then
+  echo "== reuse the coverage of the regression in $build_dir"
+else
+  echo "== run the regression with coverage"
+  COVERAGE=1 BUILD_DIR=$build_dir dv/run_regress.sh "${lists[@]}"
+  [ -f "$lists_done" ] || {
+    echo "FAIL: the regression left no coverage data"
     exit 1
   }
-  echo "== build $config with coverage"
-  build_one "$config" &
-  pids+=($!)
-done
-index=0
-for config in $configs; do
-  wait "${pids[$index]}" || {
-    echo "FAIL: build of $config, see $build_dir/$config/build.log"
-    exit 1
-  }
-  index=$((index + 1))
-done
-echo "   built in $((SECONDS - start)) s"
-
-# Run one line of the list with its own coverage file
-run_one() {
-  local config test seed args log data status verdict
-  read -r config test seed args <<<"$1"
-  log="$build_dir/$config/logs/$test.$seed.log"
-  data="$build_dir/data/$config.$test.$seed.dat"
-  mkdir -p "$(dirname "$log")"
-  # shellcheck disable=SC2086
-  (cd "$build_dir/$config" && timeout "$run_timeout" ./obj/tb +test="$test" +seed="$seed" $args \
-    +verilator+coverage+file+"$data") >"$log" 2>&1
-  status=$?
-  verdict=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)
-  if [ $status -eq 0 ] && [[ "$verdict" == PASS* ]] && [ -s "$data" ]; then
-    echo "PASS $config $test $seed"
-    return
-  fi
-  rm -f "$data"
-  if grep -qE "^$config $test $seed( |$)" "$known" 2>/dev/null; then
-    echo "KNOWN-FAIL $config $test $seed (not merged)"
-  else
-    echo "FAIL $config $test $seed (exit $status, see $log)"
-  fi
-}
-export -f run_one
-export build_dir known run_timeout
-
-echo "== run $(grep -cv '^\s*#\|^\s*$' "$list") tests on $jobs jobs"
-results=$build_dir/runs.txt
-grep -v '^\s*#' "$list" | awk 'NF' | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} |
-  tee "$results"
-echo "   runs done after $((SECONDS - start)) s"
+fi
+results=$build_dir/results.txt
+rm -rf "$build_dir/annotate"
 
 # Merge the runs and annotate the sources
-echo "== merge $(find "$build_dir/data" -name '*.dat' | wc -l) coverage files"
-if ! verilator_coverage --write "$build_dir/merged.dat" "$build_dir"/data/*.dat \
+echo "== merge $(find "$build_dir/coverage" -name '*.dat' | wc -l) coverage files"
+if ! verilator_coverage --write "$build_dir/merged.dat" "$build_dir"/coverage/*.dat \
   >"$build_dir/merge.log" 2>&1; then
   echo "FAIL: verilator_coverage merge, see $build_dir/merge.log"
   exit 1
@@ -145,10 +71,10 @@ target = float(target)
 failures = []
 
 # Read the RTL files of the build
-rtl = [line.strip() for line in open(os.path.join(build_dir, "rtl/sqm.f"))
+rtl = [line.strip() for line in open(os.path.join(root, "rtl/sqm.f"))
        if line.strip() and not line.startswith("#")]
 rtl = [os.path.basename(name) for name in rtl]
-source = {file: open(os.path.join(build_dir, "rtl", file)).read().splitlines() for file in rtl}
+source = {file: open(os.path.join(root, "rtl", file)).read().splitlines() for file in rtl}
 
 # Find the sections between `ifndef SYNTHESIS and its `endif
 def synthesis_off(lines):
@@ -311,7 +237,7 @@ report=$?
 
 # Count the runs that failed
 failed=$(grep -c '^FAIL' "$results")
-[ "$failed" -eq 0 ] || echo "FAIL: $failed runs failed and were not merged"
+[ "$failed" -eq 0 ] || echo "FAIL: $failed runs of the regression failed and were not merged"
 echo "   finished in $((SECONDS - start)) s"
 if [ $report -eq 0 ] && [ "$failed" -eq 0 ]; then
   echo "PASS: coverage"

@@ -7,6 +7,7 @@ import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -22,20 +23,27 @@ RUN_STARTED = re.compile(r"^(loss_calib: \d+ delay classes, seed|run: |== run )"
 
 
 # Run one test command in a tree and judge it: pass, fail, no-build or timeout
-def run_test(tree, command, timeout, log, environment):
+def run_test(tree, command, timeout, log, environment, started=None):
     start = time.time()
-    process = subprocess.Popen(["bash", "-c", command], cwd=tree, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True,
-                               env=environment)
-    try:
-        output = process.communicate(timeout=timeout)[0]
-        verdict = "pass" if process.returncode == 0 else "fail"
-    except subprocess.TimeoutExpired:
-        # Stop the whole test, not only its shell
-        os.killpg(process.pid, signal.SIGKILL)
-        output, verdict = process.communicate()[0], "timeout"
-    Path(log).write_text(output)
-    if verdict == "fail" and not RUN_STARTED.search(output):
+    with open(log, "w") as output:
+        process = subprocess.Popen(["bash", "-c", command], cwd=tree, stdout=output,
+                                   stderr=subprocess.STDOUT, start_new_session=True, env=environment)
+        verdict = None
+        while verdict is None:
+            try:
+                process.wait(timeout=2)
+                verdict = "pass" if process.returncode == 0 else "fail"
+            except subprocess.TimeoutExpired:
+                if time.time() - start > timeout:
+                    # Stop the whole test, not only its shell
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                    verdict = "timeout"
+            if started and RUN_STARTED.search(Path(log).read_text(errors="replace")):
+                started.set()
+    if started:
+        started.set()
+    if verdict == "fail" and not RUN_STARTED.search(Path(log).read_text(errors="replace")):
         verdict = "no-build"
     return verdict, int(time.time() - start)
 
@@ -50,17 +58,18 @@ def prune(tree):
             path.unlink()
 
 
-def baseline(index, command, build, timeout, environment):
+def baseline(index, command, build, timeout, environment, built):
     tree = build / f"baseline{index}"
     make_tree(tree)
     environment = dict(environment, STOP_ON_FAIL="0")
-    verdict, seconds = run_test(tree, command, timeout, tree / "test.log", environment)
+    verdict, seconds = run_test(tree, command, timeout, tree / "test.log", environment, built)
     prune(tree)
     print(f"baseline {verdict:9} {command} ({seconds} s, {tree}/test.log)", flush=True)
     return verdict
 
 
-def mutant(row, build, timeout, baselines, environment, keep):
+def mutant(row, build, timeout, baselines, environment, keep, built):
+    built.wait()
     tree = build / row["id"]
     make_tree(tree)
     error = apply_row(tree, row)
@@ -129,14 +138,18 @@ def main():
     environment = dict(os.environ, STOP_ON_FAIL="1", JOBS="2",
                        CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache")))
 
-    # Run the unmodified tests beside the mutants, and the longest tests first
+    # Run the unmodified tests beside the mutants, and the longest tests first. A mutant starts
+    # once the baseline of its test has built, so that its build finds the baseline's in ccache.
     commands = sorted({row["test"] for row in rows})
     rows.sort(key=lambda row: "run_regress" not in row["test"])
+    built = {command: threading.Event() for command in commands}
     print(f"mutants: {len(rows)} rows, {len(commands)} tests, {args.jobs} jobs", flush=True)
-    with ThreadPoolExecutor(args.jobs) as pool:
-        baselines = {command: pool.submit(baseline, index, command, build, args.timeout, environment)
+    with ThreadPoolExecutor(args.jobs + len(commands)) as pool:
+        baselines = {command: pool.submit(baseline, index, command, build, args.timeout, environment,
+                                          built[command])
                      for index, command in enumerate(commands, 1)}
-        futures = [pool.submit(mutant, row, build, args.timeout, baselines, environment, args.keep)
+        futures = [pool.submit(mutant, row, build, args.timeout, baselines, environment, args.keep,
+                               built[row["test"]])
                    for row in rows]
         statuses = [future.result() for future in futures]
         usable = {command: future.result() == "pass" for command, future in baselines.items()}

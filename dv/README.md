@@ -10,12 +10,13 @@ with the prediction, in order, and stops at the first difference.
 ## Running the regression
 
 ```
-dv/run_regress.sh [list]
+dv/run_regress.sh [list...]
 ```
 
 The script first builds and runs the model's own directed test, then builds
-the testbench once per configuration named in the list and runs every line in
-parallel. The list defaults to `dv/tests/cases/regress.txt`. Each run prints
+the testbench once per configuration named in the lists and runs every line in
+parallel. The list defaults to `dv/tests/cases/regress.txt`, and `make test`
+adds `dv/tests/cases/mutant_tests.txt`. Each run prints
 one line, and the script ends with `N passed, N failed`. It exits with 1 when
 a run fails that is not listed in `dv/tests/cases/known_failures.txt`. Runs
 that are listed there still run and print `KNOWN-FAIL`.
@@ -25,6 +26,8 @@ that are listed there still run and print `KNOWN-FAIL`.
 | `BUILD_DIR` | `build/verif` | build and log folder |
 | `JOBS` | `nproc` | parallel runs |
 | `RUN_TIMEOUT` | 1200 | seconds before a run is killed |
+| `COVERAGE` | 0 | 1 builds with line, branch and cover-point counters and keeps one data file per passing run in `<BUILD_DIR>/coverage/` |
+| `STOP_ON_FAIL` | 0 | 1 starts no further run after the first failure, as the mutant runs do |
 
 Logs are written to `<BUILD_DIR>/<config>/logs/<test>.<seed>.log`.
 
