@@ -18,6 +18,8 @@ prep -top conservation_proof
 ../../rtl/sqm_ram_1rw.sv
 ../../rtl/sqm_fifo.sv
 ../../rtl/sqm_multiplier.sv
+../../rtl/sqm_calendar_mux.sv
+../../rtl/sqm_calendar_plane.sv
 ../../rtl/sqm_calendar.sv
 ../../rtl/sqm_admission.sv
 ../../rtl/sqm_loss_calib_divider.sv
