@@ -58,7 +58,8 @@ def prune(tree):
             path.unlink()
 
 
-def baseline(index, command, build, timeout, environment, built):
+def baseline(index, command, build, timeout, environment, built, previous):
+    previous.wait()
     tree = build / f"baseline{index}"
     make_tree(tree)
     environment = dict(environment, STOP_ON_FAIL="0")
@@ -138,15 +139,18 @@ def main():
     environment = dict(os.environ, STOP_ON_FAIL="1", JOBS="2",
                        CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache")))
 
-    # Run the unmodified tests beside the mutants, and the longest tests first. A mutant starts
-    # once the baseline of its test has built, so that its build finds the baseline's in ccache.
+    # Run the unmodified tests beside the mutants, and the longest tests first. Each baseline
+    # starts once the one before it has built, and a mutant once the baseline of its test has
+    # built, so that their builds find the C++ of that baseline in ccache.
     commands = sorted({row["test"] for row in rows})
     rows.sort(key=lambda row: "run_regress" not in row["test"])
     built = {command: threading.Event() for command in commands}
+    previous = [threading.Event()] + [built[command] for command in commands]
+    previous[0].set()
     print(f"mutants: {len(rows)} rows, {len(commands)} tests, {args.jobs} jobs", flush=True)
     with ThreadPoolExecutor(args.jobs + len(commands)) as pool:
         baselines = {command: pool.submit(baseline, index, command, build, args.timeout, environment,
-                                          built[command])
+                                          built[command], previous[index - 1])
                      for index, command in enumerate(commands, 1)}
         futures = [pool.submit(mutant, row, build, args.timeout, baselines, environment, args.keep,
                                built[row["test"]])
