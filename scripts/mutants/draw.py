@@ -16,7 +16,7 @@ RANDOM_SOURCE = ROOT / "dv/tests/cases/mutant_random_source.hex"
 EXCLUDED = {"sqm_pkg.sv", "sqm_departure_pkg.sv", "sqm_ram_1r1w.sv", "sqm_ram_1rw.sv", "sqm_fifo.sv"}
 TESTS = [
     (r"sqm_loss_calib", "make -C dv/unit/loss_calib test"),
-    (r"sqm_calendar\.sv", "dv/unit/calendar/run.sh"),
+    (r"sqm_calendar", "dv/unit/calendar/run.sh"),
     (r".", "dv/run_regress.sh dv/tests/cases/mutant_quick.txt"),
 ]
 SKIPPED = re.compile(r"^(//|/\*|`|module|endmodule|import|input|output|inout|logic|wire|reg|localparam"
