@@ -198,5 +198,6 @@ module tb_top
 
   `include "sqm_tests.svh"
   `include "sqm_tests_mutants.svh"
+  `include "sqm_tests_flowtable.svh"
 
 endmodule
