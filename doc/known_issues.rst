@@ -47,18 +47,23 @@ Verification
   window and a calendar search racing a clear. They are listed in
   ``dv/coverage/known_shortfalls.txt``, which the target reports but does not
   fail on.
-* The mutant table holds 27 rows, three below the 30 that ``make mutants``
-  must run, until ``scripts/mutants/draw.py --count 3`` adds rows.
-* Seven of the 27 mutants survive their tests and have neither a killing
-  test nor an equivalence proof yet. They are listed with their reasons in
-  ``dv/mutants/known_survivors.txt``, which ``make mutants`` reports but does
-  not fail on.
+* Four of the 23 mutants (m002, m007, m018 and m023) survive their tests and
+  have neither a killing test nor an equivalence proof yet. They are listed
+  with their reasons in ``dv/mutants/known_survivors.txt``, which
+  ``make mutants`` reports but does not fail on.
+* The mutant table holds 23 live rows, not 30. Seven rows lost their lines:
+  four because their old text occurs twice in its file, and three (m008,
+  m009 and m010) with the rewrites of the queue memory, the registers and the
+  calendar. The refill draw (``scripts/mutants/draw.py --live 30``) waits for
+  the rewrite of the scheduling units.
 * The conservation proof is bounded at 34 cycles, which reaches only the
   first packets that leave the block. k-induction does not converge. Full
   discards are not reached at that size, because the full mark lies below
   zero cells.
-* The ``make long`` figure was measured before the last RTL change (the reset
-  of the multiplier's valid pipe).
+* ``make long`` has not been run on its current list, in which each of the
+  20 acceptance seeds sends 200,000 packets after the last of three resets
+  under traffic. Seed 101 alone was run, on the RTL before the calendar
+  rewrite, to time one seed.
 
 Sign-off
 --------
