@@ -56,19 +56,43 @@ The ports, the slot order and the registers are specified in
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default and minimum builds, Verible format check |
 | `make elab` | Yosys reads the default build and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | unit tests and the top-level regression against the reference model |
-| `make formal` | SymbiYosys proofs of the calendar search and of conservation |
-| `make coverage` | line and branch coverage of the regression and the test plan's cover points |
-| `make mutants` | runs each deliberate one-line fault of `dv/mutants/mutants.tsv` on a copy against its test |
-| `make long` | the 20-seed acceptance runs of the exact schedule (outside CI) |
+| `make test` | unit tests and the top-level regression against the reference model, on builds with coverage |
+| `make formal` | SymbiYosys proofs of the calendar search and of conservation, one target per proof (`make formal-calendar`) |
+| `make coverage` | line, branch and cover-point report from the data that `make test` left, which it runs first if a source is newer |
+| `make mutants` | runs each deliberate one-line fault of `dv/mutants/mutants.tsv` on a copy against the test that its row names |
+| `make long` | the acceptance runs of the exact schedule, 20 seeds with resets under traffic and 10 more without (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of the default build with the OpenROAD flow (outside CI) |
 
-CI runs `.ci/run`, which checks for the tools and calls `make lint elab test
-formal coverage mutants`, about 50 minutes on 8 cores. The test summary is
-its last line.
-Verilator 5.052, slang, Yosys with `read_slang`, Verible, SymbiYosys and the
-OpenROAD flow must be on `PATH`. They are not Debian packages here, so
-`.ci/run` stops with a message when one is missing.
+Every target runs its independent steps in parallel on `nproc` cores. The
+regression runs on Verilator builds with line, branch and cover-point
+counters, so `make coverage` merges the counts of the `make test` runs and
+builds and runs nothing again. Verilator builds go through ccache
+(`build/ccache`), which the mutant copies share.
+
+## Continuous integration
+
+CI runs `.ci/run` on a clean checkout. It installs the Debian packages that
+the build uses (make, g++, perl, python3 and ccache), checks that Verilator
+5.052, slang, Yosys with `read_slang`, Verible, SymbiYosys and eqy are on
+`PATH`, and stops with a message when one is missing, because they are not
+Debian packages here. It then runs `make lint`, `make elab`, `make formal`,
+`make mutants` and `make test` side by side, each with `make -j $(nproc)`,
+and `make coverage` after `make test`. Each log is kept in `build/ci/`, and
+the last line is the test summary. No run has been moved out of CI.
+
+| Command | Cores | Wall time | Commit |
+|---|---|---|---|
+| `time .ci/run` | 8 | not finished, stopped after 59 min | f9bc42c |
+| `time taskset -c 0,1 .ci/run` | 2 | not finished, stopped after 57 min | f9bc42c |
+
+Both runs were started on a clean clone with an empty `HOME`, two minutes
+apart, while other jobs built and simulated on the same 8 cores (load
+average from 30 to 90). Neither finished, so the table gives no CI time yet.
+After 59 minutes the 8-core run had passed `make lint` (75 s) and run all 25
+mutants (20 killed, 4 open survivors), while `make elab`, the proofs and the
+two coverage builds of the regression were still running. The 2-core run had
+passed `make lint` (137 s) and run 19 mutants, and its `make elab` was killed
+when the machine ran out of memory after 56 minutes.
 
 ## Measured results
 
@@ -86,7 +110,7 @@ machine, on the RTL of this repository.
 | Calendar search returns the earliest set bucket in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 cycles | `make formal` |
 | Line and branch coverage of the RTL | 99.1 % of lines, 98.2 % of branches, 36 of 38 cover points | `make coverage` |
-| Mutants (deliberate one-line faults on copies) | 19 of 27 killed, 1 proved equivalent, 7 open | `make mutants` |
+| Mutants (deliberate one-line faults on copies) | 20 of 25 killed, 1 proved equivalent, 4 open | `make mutants` |
 
 The regression and coverage figures were taken before the flow configuration
 got its APB copy. After that change, 26 runs of the regression were repeated
@@ -94,9 +118,12 @@ on both builds (the flow-table, register, reset, configuration-change and
 previous-finish tests among them) and pass. The full list of 82 runs has not
 been run again.
 
-The mutant figures are the last run of each row. Three rows left the table
-when their lines were removed from `sqm_queue_mem.sv` and `sqm_regs.sv`, and
-the rows of those two files have not been run again since.
+The mutant figures come from the 8-core CI run on commit f9bc42c, before the
+flow-table rewrite of `sqm_queue_mem.sv` and `sqm_regs.sv` was merged. In
+that run the equivalence proof of m012 was stopped with the run, and the
+figure counts its own run of `scripts/mutants/equivalence.py` on the same RTL.
+Two rows (m008 and m009) have since left the table with their lines, and the
+rows of those two files have not been run on the rewritten files.
 
 The `make long` figure was taken before the reset of the multiplier's valid
 pipe was added. That change only affects the cycles after a reset of one or
