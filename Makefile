@@ -105,6 +105,11 @@ test: check-filelist check-unit-tests
 long: check-filelist
 	BUILD_DIR=$(BUILD_DIR)/long RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/long.txt
 
+# Loss-ratio grid at two-to-one overload, 2 and 4 delay classes (outside CI)
+.PHONY: loss
+loss: check-filelist
+	BUILD_DIR=$(BUILD_DIR)/loss RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/loss_grid.txt
+
 # Run every proof, each in its own folder
 formal: $(FORMAL_TARGETS)
 	@test -n "$(FORMAL_PROOFS)" || { echo "FAIL: no proof under formal/"; exit 1; }
