@@ -103,8 +103,12 @@ Verification
   zero cells.
 * ``make long`` has not been run on its current list, in which each of the
   20 acceptance seeds sends 200,000 packets after the last of three resets
-  under traffic. Seed 101 alone was run, on the RTL before the calendar
-  rewrite, to time one seed.
+  under traffic. Seed 101 alone was started, on the RTL before the calendar
+  rewrite, and the wall-clock limit stopped it after 280,000 of its about
+  305,000 packets on a shared machine.
+* The CI time has not been measured to the end. Two runs, with 8 cores and
+  with 2, were stopped before they finished on a machine shared with other
+  jobs (see the README).
 
 Sign-off
 --------

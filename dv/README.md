@@ -51,9 +51,15 @@ run exits non-zero. An assertion inside the RTL stops the simulator before
 the testbench can print its line, so the script then reports the first
 `%Error` line of the log instead.
 
-The acceptance runs of 200,000 packets per seed are listed in
-`dv/tests/cases/long.txt`. They take about 15 minutes each at the default
-size, so you run them apart from the regression:
+The acceptance runs are listed in `dv/tests/cases/long.txt`. Each of the 20
+acceptance seeds runs the `reset` test at the default size with three resets
+under traffic and 200,000 packets after the last one, and ten more seeds run
+200,000 packets of `all_classes` or `overload` without a reset. A reset
+seed sends about 305,000 packets in all. Seed 101, run alone with
+`dv/run_regress.sh` on the RTL before the calendar rewrite, had sent 280,000
+of them after 14 minutes of CPU time when the 7,200-second limit stopped it
+on a machine shared with other jobs, so a whole seed has not been timed yet.
+You run them apart from the regression, with `make long` or:
 
 ```
 BUILD_DIR=build/verif/long RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/long.txt
