@@ -83,17 +83,17 @@ the last line is the test summary. No run has been moved out of CI.
 
 | Command | Cores | Wall time | Commit |
 |---|---|---|---|
-| `time .ci/run` | 8 | not finished, stopped after 59 min | f9bc42c |
+| `time .ci/run` | 8 | 42 min (2,527 s) | e2c9d96 |
 | `time taskset -c 0,1 .ci/run` | 2 | not finished, stopped after 57 min | f9bc42c |
 
-Both runs were started on a clean clone with an empty `HOME`, two minutes
-apart, while other jobs built and simulated on the same 8 cores (load
-average from 30 to 90). Neither finished, so the table gives no CI time yet.
-After 59 minutes the 8-core run had passed `make lint` (75 s) and run all 25
-mutants (20 killed, 4 open survivors), while `make elab`, the proofs and the
-two coverage builds of the regression were still running. The 2-core run had
-passed `make lint` (137 s) and run 19 mutants, and its `make elab` was killed
-when the machine ran out of memory after 56 minutes.
+Each run was started on a clean clone with an empty `HOME` while other jobs
+built and simulated on the same 8 cores (load average from 10 to 90), so both
+figures are inflated. The 8-core run took 8,875 s of user and 358 s of system
+CPU time, so a run on two idle cores needs at least 77 minutes. In it, every
+target passed except `make coverage`, whose exclusions of `sqm_calendar.sv`
+and `sqm_regs.sv` name line numbers from before those files were rewritten.
+The 2-core run ran beside an earlier 8-core run, and its `make elab` was
+killed when the machine ran out of memory.
 
 ## Measured results
 
