@@ -106,9 +106,12 @@ Verification
   under traffic. Seed 101 alone was started, on the RTL before the calendar
   rewrite, and the wall-clock limit stopped it after 280,000 of its about
   305,000 packets on a shared machine.
-* The CI time has not been measured to the end. Two runs, with 8 cores and
-  with 2, were stopped before they finished on a machine shared with other
-  jobs (see the README).
+* The CI time on two cores has not been measured. The run was stopped
+  before it finished on a machine shared with other jobs (see the README).
+* ``make coverage`` fails on lines 10, 12, 13 and 14 of
+  ``dv/coverage/exclusions.txt``, which name line numbers of
+  ``sqm_calendar.sv`` and ``sqm_regs.sv`` from before those files were
+  rewritten.
 
 Sign-off
 --------
