@@ -56,20 +56,44 @@ The ports, the slot order and the registers are specified in
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default and minimum builds, Verible format check |
 | `make elab` | Yosys reads the default build and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | unit tests and the top-level regression against the reference model |
-| `make formal` | SymbiYosys proofs of the calendar search and of conservation |
-| `make coverage` | line and branch coverage of the regression and the test plan's cover points |
-| `make mutants` | runs each deliberate one-line fault of `dv/mutants/mutants.tsv` on a copy against its test |
-| `make long` | the 20-seed acceptance runs of the exact schedule (outside CI) |
+| `make test` | unit tests and the top-level regression against the reference model, on builds with coverage |
+| `make formal` | SymbiYosys proofs of the calendar search and of conservation, one target per proof (`make formal-calendar`) |
+| `make coverage` | line, branch and cover-point report from the data that `make test` left, which it runs first if a source is newer |
+| `make mutants` | runs each deliberate one-line fault of `dv/mutants/mutants.tsv` on a copy against the test that its row names |
+| `make long` | the acceptance runs of the exact schedule, 20 seeds with resets under traffic and 10 more without (outside CI) |
 | `make loss` | the loss-ratio grid at two-to-one overload, 2 and 4 delay classes (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of the default build with the OpenROAD flow (outside CI) |
 
-CI runs `.ci/run`, which checks for the tools and calls `make lint elab test
-formal coverage mutants`, about 50 minutes on 8 cores. The test summary is
-its last line.
-Verilator 5.052, slang, Yosys with `read_slang`, Verible, SymbiYosys and the
-OpenROAD flow must be on `PATH`. They are not Debian packages here, so
-`.ci/run` stops with a message when one is missing.
+Every target runs its independent steps in parallel on `nproc` cores. The
+regression runs on Verilator builds with line, branch and cover-point
+counters, so `make coverage` merges the counts of the `make test` runs and
+builds and runs nothing again. Verilator builds go through ccache
+(`build/ccache`), which the mutant copies share.
+
+## Continuous integration
+
+CI runs `.ci/run` on a clean checkout. It installs the Debian packages that
+the build uses (make, g++, perl, python3 and ccache), checks that Verilator
+5.052, slang, Yosys with `read_slang`, Verible, SymbiYosys and eqy are on
+`PATH`, and stops with a message when one is missing, because they are not
+Debian packages here. It then runs `make lint`, `make elab`, `make formal`,
+`make mutants` and `make test` side by side, each with `make -j $(nproc)`,
+and `make coverage` after `make test`. Each log is kept in `build/ci/`, and
+the last line is the test summary. No run has been moved out of CI.
+
+| Command | Cores | Wall time | Commit |
+|---|---|---|---|
+| `time .ci/run` | 8 | 42 min (2,527 s) | e2c9d96 |
+| `time taskset -c 0,1 .ci/run` | 2 | not finished, stopped after 57 min | f9bc42c |
+
+Each run was started on a clean clone with an empty `HOME` while other jobs
+built and simulated on the same 8 cores (load average from 10 to 90), so both
+figures are inflated. The 8-core run took 8,875 s of user and 358 s of system
+CPU time, so a run on two idle cores needs at least 77 minutes. In it, every
+target passed except `make coverage`, whose exclusions of `sqm_calendar.sv`
+and `sqm_regs.sv` name line numbers from before those files were rewritten.
+The 2-core run ran beside an earlier 8-core run, and its `make elab` was
+killed when the machine ran out of memory.
 
 ## Measured results
 
@@ -87,7 +111,7 @@ machine, on the RTL of this repository.
 | Calendar search returns the earliest set bucket in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 cycles | `make formal` |
 | Line and branch coverage of the RTL | 99.1 % of lines, 98.2 % of branches, 36 of 38 cover points | `make coverage` |
-| Mutants (deliberate one-line faults on copies) | 19 of 27 killed, 1 proved equivalent, 7 open | `make mutants` |
+| Mutants (deliberate one-line faults on copies) | 20 of 25 killed, 1 proved equivalent, 4 open | `make mutants` |
 
 The regression and coverage figures were taken before the flow configuration
 got its APB copy. After that change, 26 runs of the regression were repeated
@@ -102,6 +126,12 @@ the rows of those two files have not been run again since.
 | Enqueues and departures per cycle, 64-byte packets offered in every cycle, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (148.81 Mpps), 11,247 pushouts, both builds | `make test` (`rate_pushout`) |
 | Removals per slot, one flow of 64-byte packets above the full mark, MAC at 148.8 Mpps with short stalls | 1.0000, about 2,000 pushouts between two departures in 10,000 slots | `make test` (`lone_flow_pushout`) |
 | Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | broken, up to 1.53 times the bound at the default size and 1.55 at the minimum (known issue) | `make test` (`fairness`) |
+The mutant figures come from the 8-core CI run on commit f9bc42c, before the
+flow-table rewrite of `sqm_queue_mem.sv` and `sqm_regs.sv` was merged. In
+that run the equivalence proof of m012 was stopped with the run, and the
+figure counts its own run of `scripts/mutants/equivalence.py` on the same RTL.
+Two rows (m008 and m009) have since left the table with their lines, and the
+rows of those two files have not been run on the rewritten files.
 
 The `make long` figure was taken before the reset of the multiplier's valid
 pipe was added. That change only affects the cycles after a reset of one or

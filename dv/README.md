@@ -10,12 +10,13 @@ with the prediction, in order, and stops at the first difference.
 ## Running the regression
 
 ```
-dv/run_regress.sh [list]
+dv/run_regress.sh [list...]
 ```
 
 The script first builds and runs the model's own directed test, then builds
-the testbench once per configuration named in the list and runs every line in
-parallel. The list defaults to `dv/tests/cases/regress.txt`. Each run prints
+the testbench once per configuration named in the lists and runs every line in
+parallel. The list defaults to `dv/tests/cases/regress.txt`, and `make test`
+adds `dv/tests/cases/mutant_tests.txt`. Each run prints
 one line, and the script ends with `N passed, N failed`. It exits with 1 when
 a run fails that is not listed in `dv/tests/cases/known_failures.txt`. Runs
 that are listed there still run and print `KNOWN-FAIL`.
@@ -25,6 +26,8 @@ that are listed there still run and print `KNOWN-FAIL`.
 | `BUILD_DIR` | `build/verif` | build and log folder |
 | `JOBS` | `nproc` | parallel runs |
 | `RUN_TIMEOUT` | 1200 | seconds before a run is killed |
+| `COVERAGE` | 0 | 1 builds with line, branch and cover-point counters and keeps one data file per passing run in `<BUILD_DIR>/coverage/` |
+| `STOP_ON_FAIL` | 0 | 1 starts no further run after the first failure, as the mutant runs do |
 
 Logs are written to `<BUILD_DIR>/<config>/logs/<test>.<seed>.log`.
 
@@ -48,9 +51,15 @@ run exits non-zero. An assertion inside the RTL stops the simulator before
 the testbench can print its line, so the script then reports the first
 `%Error` line of the log instead.
 
-The acceptance runs of 200,000 packets per seed are listed in
-`dv/tests/cases/long.txt`. They take about 15 minutes each at the default
-size, so you run them apart from the regression:
+The acceptance runs are listed in `dv/tests/cases/long.txt`. Each of the 20
+acceptance seeds runs the `reset` test at the default size with three resets
+under traffic and 200,000 packets after the last one, and ten more seeds run
+200,000 packets of `all_classes` or `overload` without a reset. A reset
+seed sends about 305,000 packets in all. Seed 101, run alone with
+`dv/run_regress.sh` on the RTL before the calendar rewrite, had sent 280,000
+of them after 14 minutes of CPU time when the 7,200-second limit stopped it
+on a machine shared with other jobs, so a whole seed has not been timed yet.
+You run them apart from the regression, with `make long` or:
 
 ```
 BUILD_DIR=build/verif/long RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/long.txt
