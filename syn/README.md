@@ -16,10 +16,30 @@ runs.
 | `make synth UNIT=sqm_admission` | one unit as top, with its default parameters | `build/synth/sqm_admission/report.txt` |
 
 Any module of `rtl/sqm.f` can be given as `UNIT`, and the unit runs use the
-same clock and port delays as the block. A unit takes from a few seconds to a
-few minutes. Each run prints the unit table and the summary at the end, and the
-flow's own logs and reports stay in the run's folder (`flow.log`, `sta.log`,
-`logs/`, `reports/`).
+same clock and port delays as the block. Each run prints the unit table and the
+summary at the end, and the flow's own logs and reports stay in the run's
+folder (`flow.log`, `sta.log`, `logs/`, `reports/`).
+
+## Run times
+
+Technology mapping in ABC takes most of the time. The first line of the report
+gives the elapsed and the CPU time of synthesis. These CPU times were measured
+on this machine:
+
+| Top | Cells | Synthesis CPU time |
+|---|---|---|
+| `sqm_pushout`, `sqm_queue_mem` | 3,300 | 6 s |
+| `sqm_edd` | 6,100 | 23 s |
+| `sqm_admission` | 10,800 | 19 s |
+| `sqm_regs`, `sqm_virtual_time` | 13,000 to 14,000 | about 1 minute |
+| `sqm_loss_calib` | 18,800 | 1.5 minutes |
+| `sqm_departure` | | over 18 minutes, not finished, ABC starts from 446,000 gates |
+| `sqm_calendar` | | not finished, ABC starts from 926,000 gates |
+
+`sqm_departure` and `sqm_calendar` dominate the full build. Its Yosys process
+alone reached 3.9 GB before ABC mapped the calendar, and ABC needs more, so
+start the full build only when the machine has several gigabytes free. Give
+`SYNTH_TIME_LIMIT` a larger value when the machine is loaded.
 
 The target fails when:
 
