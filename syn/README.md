@@ -20,27 +20,6 @@ same clock and port delays as the block. Each run prints the unit table and the
 summary at the end, and the flow's own logs and reports stay in the run's
 folder (`flow.log`, `sta.log`, `logs/`, `reports/`).
 
-## Run times
-
-Technology mapping in ABC takes most of the time. The first line of the report
-gives the elapsed and the CPU time of synthesis. These CPU times were measured
-on this machine:
-
-| Top | Cells | Synthesis CPU time |
-|---|---|---|
-| `sqm_pushout`, `sqm_queue_mem` | 3,300 | 6 s |
-| `sqm_edd` | 6,100 | 23 s |
-| `sqm_admission` | 10,800 | 19 s |
-| `sqm_regs`, `sqm_virtual_time` | 13,000 to 14,000 | about 1 minute |
-| `sqm_loss_calib` | 18,800 | 1.5 minutes |
-| `sqm_departure` | | over 18 minutes, not finished, ABC starts from 446,000 gates |
-| `sqm_calendar` | | not finished, ABC starts from 926,000 gates |
-
-`sqm_departure` and `sqm_calendar` dominate the full build. Its Yosys process
-alone reached 3.9 GB before ABC mapped the calendar, and ABC needs more, so
-start the full build only when the machine has several gigabytes free. Give
-`SYNTH_TIME_LIMIT` a larger value when the machine is loaded.
-
 The target fails when:
 
 * the worst setup slack is negative,
@@ -73,6 +52,28 @@ timing), which assumes that every neighbouring unit registers its side. A path
 that really runs from a register in one unit through logic in another shows up
 in a unit run as an input-to-output path with 20 % of the period. Treat such
 paths with care and confirm them in the full run, which times them whole.
+
+## Run times
+
+Technology mapping in ABC takes most of the time. The second line of the
+report gives the elapsed and the CPU time of synthesis. These CPU times were
+measured on this machine:
+
+| Top | Cells | Synthesis CPU time |
+|---|---|---|
+| `sqm_pushout`, `sqm_queue_mem` | 3,300 | 6 s |
+| `sqm_edd` | 6,100 | 23 s |
+| `sqm_admission` | 10,800 | 19 s |
+| `sqm_regs`, `sqm_virtual_time` | 13,000 to 14,000 | about 1 minute |
+| `sqm_loss_calib` | 18,800 | 1.5 minutes |
+| `sqm_departure` | | over 18 minutes, not finished, ABC starts from 446,000 gates |
+| `sqm_calendar` | | not finished, ABC starts from 926,000 gates |
+
+`sqm_departure` and `sqm_calendar` dominate the full build. Its one run so far
+reached 3.9 GB in Yosys while ABC was mapping the calendar, and was stopped by
+the out-of-memory killer of the shared machine after 53 minutes. Start the full
+build when the machine has several gigabytes free, and give `SYNTH_TIME_LIMIT`
+a larger value when it is loaded.
 
 ## Port timing
 
