@@ -45,6 +45,7 @@ foreach module $modules {
   set rams($module) 0
   set endpoints($module) {}
 }
+set ram_clocks {}
 foreach cell [get_cells -hierarchical *] {
   if {[get_property $cell is_hierarchical]} {
     continue
@@ -61,7 +62,9 @@ foreach cell [get_cells -hierarchical *] {
   if {[string match sqm_ram_* $ref]} {
     incr rams($module)
     foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
-      if {![string match */i_clk [get_full_name $pin]]} {
+      if {[string match */i_clk [get_full_name $pin]]} {
+        lappend ram_clocks $pin
+      } else {
         lappend endpoints($module) $pin
       }
     }
@@ -71,11 +74,12 @@ foreach cell [get_cells -hierarchical *] {
   set area($module) [expr {$area($module) + $area_of($ref)}]
 }
 
-# Group the endpoints by unit
+# Group the endpoints by unit, and collect the start points inside the design
 foreach pin [all_registers -data_pins] {
   lappend endpoints([unit_of [get_full_name $pin]]) $pin
 }
 set endpoints(outputs) [all_outputs]
+set internal_starts [concat [all_registers -clock_pins] $ram_clocks]
 
 # Report the whole design
 # Each search frees the paths of the one before, so read them at once.
@@ -117,16 +121,22 @@ puts $report ""
 
 # Report each unit by the paths that end in it
 puts $report "== Units"
-puts $report [format "%-18s %9s %10s %5s %9s %8s %11s  %s" \
-  unit cells "area um2" rams endpoints failing "slack ps" "worst endpoint"]
+puts $report [format "%-18s %9s %10s %5s %9s %8s %9s %9s  %s" \
+  unit cells "area um2" rams endpoints failing slack internal "worst endpoint"]
 set cells(outputs) 0
 set area(outputs) 0.0
 set rams(outputs) 0
 foreach module [concat $modules outputs] {
   set slack -
+  set internal -
   set endpoint -
   set unit_failing 0
   if {[llength $endpoints($module)] > 0} {
+    set path [find_timing_paths -path_delay max -from $internal_starts -to $endpoints($module) \
+      -group_path_count 1 -endpoint_path_count 1]
+    if {[llength $path] > 0} {
+      set internal [ps [get_property [lindex $path 0] slack]]
+    }
     set path [find_timing_paths -path_delay max -to $endpoints($module) -group_path_count 1 \
       -endpoint_path_count 1]
     if {[llength $path] > 0} {
@@ -136,8 +146,9 @@ foreach module [concat $modules outputs] {
     set unit_failing [llength [find_timing_paths -path_delay max -to $endpoints($module) -slack_max 0 \
       -group_path_count 10000000 -endpoint_path_count 1]]
   }
-  puts $report [format "%-18s %9d %10.1f %5d %9d %8d %11s  %s" $module $cells($module) \
-    $area($module) $rams($module) [llength $endpoints($module)] $unit_failing $slack $endpoint]
+  puts $report [format "%-18s %9d %10.1f %5d %9d %8d %9s %9s  %s" $module $cells($module) \
+    $area($module) $rams($module) [llength $endpoints($module)] $unit_failing $slack $internal \
+    $endpoint]
 }
 puts $report ""
 

@@ -36,7 +36,7 @@ The target fails when:
 | Section | Contents |
 |---|---|
 | Summary | worst setup slack, failing setup endpoints, worst hold slack, cells, cell area and RAM black boxes of the whole run |
-| Units | cells, area, RAM black boxes, endpoints, failing endpoints, worst setup slack and its endpoint for each unit |
+| Units | cells, area, RAM black boxes, endpoints, failing endpoints, worst setup slack and its endpoint for each unit, and the worst slack of the paths that start at a register or RAM (`internal`) |
 | Worst setup paths | the ten worst endpoints, each with its slack, start point, end point and the units that its path crosses in order |
 | Constraint checks | what `check_setup -verbose` printed, or `none` |
 | Worst path in full | the worst setup path, with fanout, load and slew |
@@ -51,7 +51,8 @@ In a unit run the unit's ports get the port delays of the block (see Port
 timing), which assumes that every neighbouring unit registers its side. A path
 that really runs from a register in one unit through logic in another shows up
 in a unit run as an input-to-output path with 20 % of the period. Treat such
-paths with care and confirm them in the full run, which times them whole.
+paths with care and confirm them in the full run, which times them whole. The
+`internal` column leaves out every path that starts at an input port.
 
 ## Run times
 
