@@ -16,7 +16,7 @@ export SYNTH_ARGS = -noabc
 
 # Empty the RAM wrappers and keep the units of sqm_top as modules of their own
 # The flow's hierarchical mode is left off, because it keeps every submodule
-# as well. canonicalize.tcl marks the units only.
+# above a size limit as well. canonicalize.tcl marks the units only.
 export VERILOG_DEFINES = -DSQM_RAM_BLACKBOX
 export SYNTH_CANONICALIZE_TCL = $(SQM_SRC)/syn/canonicalize.tcl
 export SYNTH_HIERARCHICAL = 0
