@@ -16,10 +16,9 @@ runs.
 | `make synth UNIT=sqm_admission` | one unit as top, with its default parameters | `build/synth/sqm_admission/report.txt` |
 
 Any module of `rtl/sqm.f` can be given as `UNIT`, and the unit runs use the
-same clock and port delays as the block. A unit takes from a few seconds to a
-few minutes. Each run prints the unit table and the summary at the end, and the
-flow's own logs and reports stay in the run's folder (`flow.log`, `sta.log`,
-`logs/`, `reports/`).
+same clock and port delays as the block. Each run prints the unit table and the
+summary at the end, and the flow's own logs and reports stay in the run's
+folder (`flow.log`, `sta.log`, `logs/`, `reports/`).
 
 The target fails when:
 
@@ -37,7 +36,7 @@ The target fails when:
 | Section | Contents |
 |---|---|
 | Summary | worst setup slack, failing setup endpoints, worst hold slack, cells, cell area and RAM black boxes of the whole run |
-| Units | cells, area, RAM black boxes, endpoints, failing endpoints, worst setup slack and its endpoint for each unit |
+| Units | cells, area, RAM black boxes, endpoints, failing endpoints, worst setup slack and its endpoint for each unit, and the worst slack of the paths that start at a register or RAM (`internal`) |
 | Worst setup paths | the ten worst endpoints, each with its slack, start point, end point and the units that its path crosses in order |
 | Constraint checks | what `check_setup -verbose` printed, or `none` |
 | Worst path in full | the worst setup path, with fanout, load and slew |
@@ -52,7 +51,31 @@ In a unit run the unit's ports get the port delays of the block (see Port
 timing), which assumes that every neighbouring unit registers its side. A path
 that really runs from a register in one unit through logic in another shows up
 in a unit run as an input-to-output path with 20 % of the period. Treat such
-paths with care and confirm them in the full run, which times them whole.
+paths with care and confirm them in the full run, which times them whole. The
+`internal` column leaves out every path that starts at an input port.
+
+## Run times
+
+Technology mapping in ABC takes most of the time. The second line of the
+report gives the elapsed and the CPU time of synthesis. These CPU times were
+measured on this machine:
+
+| Top | Cells | Synthesis CPU time |
+|---|---|---|
+| `sqm_pushout`, `sqm_queue_mem` | 3,300 | 6 s |
+| `sqm_edd` | 6,100 | 23 s |
+| `sqm_admission` | 10,800 | 19 s |
+| `sqm_regs`, `sqm_virtual_time` | 13,000 to 14,000 | about 1 minute |
+| `sqm_loss_calib` | 18,800 | 1.5 minutes |
+| `sqm_head_window` | 55,900 | 8 minutes |
+| `sqm_departure` | | over 18 minutes, not finished, ABC starts from 446,000 gates |
+| `sqm_calendar` | | not finished, ABC starts from 926,000 gates |
+
+`sqm_departure` and `sqm_calendar` dominate the full build. Its one run so far
+reached 3.9 GB in Yosys while ABC was mapping the calendar, and was stopped by
+the out-of-memory killer of the shared machine after 53 minutes. Start the full
+build when the machine has several gigabytes free, and give `SYNTH_TIME_LIMIT`
+a larger value when it is loaded.
 
 ## Port timing
 
