@@ -142,7 +142,6 @@ module sqm_admission
   cells_t                      removal_cells_r;
   occ_t                        occupancy_slot_r;
   occ_t                        high_slot_r;
-  logic                        removed_admitted;
   occ_t                        occupancy_nxt;
   occ_t                        high_nxt;
   cells_t                      next_cells;
@@ -375,13 +374,8 @@ module sqm_admission
     end
   end
 
-  // A pushout can take the packet admitted in the same slot when it has become
-  // the head of the victim class, which leaves both counters as they were. Its
-  // cells differ from the head's, or else both updates agree, so the removed
-  // cells tell the two cases apart.
-  assign removed_admitted = i_removed_valid && (i_removed_cells != removal_cells_r);
-  assign occupancy_nxt = removed_admitted ? occupancy_r : occupancy_slot_r;
-  assign high_nxt = removed_admitted ? high_r : high_slot_r;
+  assign occupancy_nxt = occupancy_slot_r;
+  assign high_nxt = high_slot_r;
 
   // Prepare the compares of the next decision with the next candidate
   assign next_cells = queue_head.cells;
@@ -401,18 +395,13 @@ module sqm_admission
     end else if (phase_b) begin
       occupancy_r <= occupancy_nxt;
       high_r <= high_nxt;
-      occupancy_cand_r <= removed_admitted ? occupancy_r + occ_t'(next_cells) :
-          occupancy_slot_r + occ_t'(next_cells);
-      high_cand_r <= removed_admitted ? high_r + next_high_cells : high_slot_r + next_high_cells;
-      full_r <= removed_admitted ? (occupancy_r > FULL_MARK) : (occupancy_slot_r > FULL_MARK);
-      full_cand_r <= removed_admitted ? (occupancy_r > FULL_MARK - occ_t'(next_cells)) :
-          (occupancy_slot_r > FULL_MARK - occ_t'(next_cells));
-      cand_fits_r <= removed_admitted ? (occupancy_r <= CELL_LIMIT - occ_t'(next_cells)) :
-          (occupancy_slot_r <= CELL_LIMIT - occ_t'(next_cells));
-      excess_small_r <= removed_admitted ? (occupancy_r < EXCESS_LIMIT - occ_t'(next_cells)) :
-          (occupancy_slot_r < EXCESS_LIMIT - occ_t'(next_cells));
-      excess_r <= removed_admitted ? cells_t'(occupancy_r) + next_cells :
-          cells_t'(occupancy_slot_r) + next_cells;
+      occupancy_cand_r <= occupancy_slot_r + occ_t'(next_cells);
+      high_cand_r <= high_slot_r + next_high_cells;
+      full_r <= (occupancy_slot_r > FULL_MARK);
+      full_cand_r <= (occupancy_slot_r > FULL_MARK - occ_t'(next_cells));
+      cand_fits_r <= (occupancy_slot_r <= CELL_LIMIT - occ_t'(next_cells));
+      excess_small_r <= (occupancy_slot_r < EXCESS_LIMIT - occ_t'(next_cells));
+      excess_r <= cells_t'(occupancy_slot_r) + next_cells;
     end
   end
 
@@ -421,17 +410,11 @@ module sqm_admission
 
 `ifndef SYNTHESIS
 
-  logic   removal_r;
-  logic   pushout_r;
-  logic   admit_r;
-  cells_t admit_cells_r;
+  logic removal_r;
 
   always_ff @(posedge i_clk) begin
     if (phase_a) begin
-      removal_r     <= (removal_onehot != '0);
-      pushout_r     <= o_discard_due;
-      admit_r       <= o_admit;
-      admit_cells_r <= cand_r.cells;
+      removal_r <= (removal_onehot != '0);
     end
   end
 
@@ -517,13 +500,15 @@ module sqm_admission
   a_removal_made :
   assert property (p_removal_made);
 
-  // Check only a pushout takes the packet admitted with it
-  property p_removed_admitted;
+  // Check the removal took the head that the counters were updated for
+  // A flow is no head in the slot that admits it, so the admitted packet is
+  // never the one removed.
+  property p_removed_head;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (phase_b && removed_admitted) |-> pushout_r && admit_r && (i_removed_cells == admit_cells_r);
+    (phase_b && i_removed_valid) |-> (i_removed_cells == removal_cells_r);
   endproperty
-  a_removed_admitted :
-  assert property (p_removed_admitted);
+  a_removed_head :
+  assert property (p_removed_head);
 
 `endif
 
