@@ -168,3 +168,65 @@ the case has no test yet.
        comparing with its own copy of bucket last, written like the original.
      - ``many_flows_bucket`` and every regression run, whose model keeps real
        bucket lists.
+   * - R17
+     - A tree of compares for EDD is three compare levels before the admission
+       select, and a victim tree over the deficits or a CNT update followed by
+       its compare is two. None fits the 2,604 ps clock.
+     - high
+     - EDD and the victim choice are all-pairs compare matrices on registered
+       keys and deficit sums. The admission checks are made for no departure
+       and for each class's head departing, and selected by the EDD winner.
+       CNT and the deficits are computed for every update that the slot can
+       make and only selected in the apply cycle.
+     - ``make synth`` per unit and at full size (see the README). The whole
+       regression runs on the restructured units.
+   * - R18
+     - With only the next packet held, a lone 64-byte flow needs a link read,
+       a descriptor read, the multiply and a 48-bit add after its entry is
+       placed, so it gets a removal every two or three slots.
+     - high
+     - Products are formed at admission and stored with the link. A window
+       entry holds its next packet with the finish time and bucket already
+       added, and the packet after it with its product, so a removal places
+       the restamp by bucket compares alone.
+     - ``lone_flow_rate`` and ``one_flow_per_bucket`` (one removal per slot),
+       and ``lone_flow_pushout``, where pushouts take the lone flow's head
+       between departures.
+   * - R19
+     - A new flow stamped while its class restarts in the same slot took V
+       from the removed head instead of zero, and a full discard in the slot
+       that admits into an empty class pushed out a packet that the
+       registered decision cannot see.
+     - high
+     - V after step 1 has three values (unchanged, the removed finish time,
+       zero on restart). A flow that becomes backlogged in slot k is a head
+       from slot k + 2 (``VISIBLE_LATENCY``). It counts toward its class
+       meanwhile, and EDD, eligibility and the fallback and threshold tests see
+       visible heads only.
+     - ``restart_arrival``, ``empty_class_discard``, ``pushout_restart`` and
+       ``same_packet``, the model's own cases, and the assertions that a
+       decision never names a class without a visible head and that a pushout
+       never removes the packet admitted in its slot.
+   * - R20
+     - With two lists per bucket the walker followed the lower list's empty
+       link to the next bucket and skipped the upper list, and a removal that
+       emptied one half cleared the bucket bit while the other half held a
+       flow.
+     - high
+     - Not built. The design keeps one list per bucket, so R13 stays open.
+       Positions ordered by zone, bucket and half, a non-empty bit per half
+       and a walker that goes from the lower to the upper list are the fix.
+     - No test yet. ``fairness_bucket_order`` shows the unfairness that the
+       fix must remove.
+   * - R21
+     - Giving APB the admission lookup's port costs an enqueue slot per access
+       under full load, and a class change accepted while a descriptor of the
+       flow waits in the input queue admits it into the old class.
+     - medium
+     - APB reads its own copy of the flow configuration, written with the
+       first, so every flow-table access ends within four cycles. Counting
+       waiting descriptors toward the refusal of a class change or disable,
+       and taking the entry at admission, are not built.
+     - ``flow_table_load`` (worst wait and enqueue rate at 400 % load) and
+       ``flow_table_first_cycle``. The waiting-descriptor case has no test
+       yet.
