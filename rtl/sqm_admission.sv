@@ -56,11 +56,6 @@ module sqm_admission
 
   typedef logic [OCC_SUM_W-1:0] occ_t;
 
-  // The excess over the limit is taken from the low bits of the sum
-  if ((NUM_CELLS & (NUM_CELLS - 1)) != 0 || NUM_CELLS < 64) begin : g_bad_cells
-    $error("sqm_admission needs NUM_CELLS to be a power of two of at least 64");
-  end
-
   // Even classes are low loss priority
   function automatic logic [NUM_CLASSES-1:0] low_mask();
     logic [NUM_CLASSES-1:0] mask;
@@ -401,7 +396,7 @@ module sqm_admission
       full_cand_r <= (occupancy_slot_r > FULL_MARK - occ_t'(next_cells));
       cand_fits_r <= (occupancy_slot_r <= CELL_LIMIT - occ_t'(next_cells));
       excess_small_r <= (occupancy_slot_r < EXCESS_LIMIT - occ_t'(next_cells));
-      excess_r <= cells_t'(occupancy_slot_r) + next_cells;
+      excess_r <= cells_t'(occupancy_slot_r + occ_t'(next_cells) - CELL_LIMIT);
     end
   end
 

@@ -26,8 +26,33 @@ module sqm_apb_bfm (
     input  logic        i_pslverr
 );
 
-  bit busy = 0;
-  bit verbose = 0;
+  bit          busy = 0;
+  bit          verbose = 0;
+
+  // Pin values that the tasks request
+  // The tasks set these with blocking assignments and one process drives the
+  // pins from them. An access task is inlined at every call site, and a pin
+  // assigned inside it would carry one delayed-assignment flag per call site,
+  // which every clock edge then scans.
+  logic        next_psel = 0;
+  logic        next_penable = 0;
+  logic        next_pwrite = 0;
+  logic [17:0] next_paddr = 0;
+  logic [31:0] next_pwdata = 0;
+  logic [ 3:0] next_pstrb = 0;
+  logic [ 2:0] next_pprot = 0;
+  event        drive;
+
+  // Drive the requested pin values
+  always @(drive) begin
+    o_psel <= next_psel;
+    o_penable <= next_penable;
+    o_pwrite <= next_pwrite;
+    o_paddr <= next_paddr;
+    o_pwdata <= next_pwdata;
+    o_pstrb <= next_pstrb;
+    o_pprot <= next_pprot;
+  end
 
   initial verbose = $test$plusargs("verbose");
 
@@ -52,17 +77,19 @@ module sqm_apb_bfm (
     slverr = 0;
 
     // Setup phase
-    o_psel <= 1;
-    o_penable <= 0;
-    o_pwrite <= write;
-    o_paddr <= address;
-    o_pwdata <= write ? data : 32'($urandom);
-    o_pstrb <= write ? strobe : 4'($urandom);
-    o_pprot <= 3'($urandom);
+    next_psel = 1;
+    next_penable = 0;
+    next_pwrite = write;
+    next_paddr = address;
+    next_pwdata = write ? data : 32'($urandom);
+    next_pstrb = write ? strobe : 4'($urandom);
+    next_pprot = 3'($urandom);
+    ->drive;
     @(posedge i_clk);
 
     // Access phase until ready
-    o_penable <= 1;
+    next_penable = 1;
+    ->drive;
     forever begin
       @(posedge i_clk);
       if (!i_rst_n) begin
@@ -81,8 +108,9 @@ module sqm_apb_bfm (
                write ? data : read_data, slverr);
     end
     // Idle one cycle so that the next setup phase is not merged with this release
-    o_psel <= 0;
-    o_penable <= 0;
+    next_psel = 0;
+    next_penable = 0;
+    ->drive;
     if (!aborted) @(posedge i_clk);
     busy = 0;
   endtask
@@ -108,8 +136,9 @@ module sqm_apb_bfm (
   // Drop an access cut by reset
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_psel <= 0;
-      o_penable <= 0;
+      next_psel = 0;
+      next_penable = 0;
+      ->drive;
     end
   end
 
