@@ -15,6 +15,35 @@ module sqm_cover_points
     input logic i_disc_ready
 );
 
+  // Buffer counters after steps 1 and 2
+  logic [31:0] occupancy_step1;
+  logic [31:0] high_step1;
+  logic [31:0] occupancy_step2;
+  logic [31:0] high_step2;
+  logic        full_step2;
+
+  always_comb begin
+    occupancy_step1 = 32'(u_admission.occupancy_r);
+    high_step1      = 32'(u_admission.high_r);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (u_admission.i_step1_onehot[c]) begin
+        occupancy_step1 = occupancy_step1 - 32'(u_admission.i_head_cells[c]);
+        if (c % 2 == 1) begin
+          high_step1 = high_step1 - 32'(u_admission.i_head_cells[c]);
+        end
+      end
+    end
+    occupancy_step2 = occupancy_step1;
+    high_step2      = high_step1;
+    if (u_admission.o_admit) begin
+      occupancy_step2 = occupancy_step2 + 32'(u_admission.cand_r.cells);
+      if (u_admission.cand_r.class_id[0]) begin
+        high_step2 = high_step2 + 32'(u_admission.cand_r.cells);
+      end
+    end
+    full_step2 = (occupancy_step2 > 32'(u_admission.FULL_MARK));
+  end
+
   // Admission and discard decisions
   logic full_due;
   logic threshold_due;
@@ -23,21 +52,33 @@ module sqm_cover_points
   logic jumbo_at_full_mark;
   logic discard_without_credit;
   logic invalid_takes_last_credit;
+  logic admit_into_empty_class_discard;
 
   assign full_due = u_admission.o_discard_due && u_admission.full;
   assign threshold_due = u_admission.o_discard_due && !u_admission.full;
-  assign threshold_without_low = u_admission.o_admit && !u_admission.full &&
-      (32'(u_admission.high_step2) > 32'(u_admission.i_threshold)) && u_admission.i_want_low &&
+  assign threshold_without_low = u_admission.o_admit && !full_step2 &&
+      (high_step2 > 32'(u_admission.i_threshold)) && u_admission.i_want_low &&
       ((u_admission.o_eligible & u_admission.LOW_CLASSES) == '0);
   assign buffer_full_wait = u_admission.phase_a && u_admission.cand_r.valid &&
       !u_admission.cand_r.invalid && !u_admission.fits;
   assign jumbo_at_full_mark = u_admission.o_admit && (u_admission.cand_r.cells == 36) &&
-      (u_admission.occupancy_step1 == u_admission.FULL_MARK);
+      (occupancy_step1 == 32'(u_admission.FULL_MARK));
   assign discard_without_credit = u_admission.phase_a && !u_admission.i_step1_valid &&
       (u_admission.credits_step2 == '0) && (u_admission.full || u_admission.threshold);
   assign invalid_takes_last_credit = u_admission.o_invalid_discard &&
       (u_admission.i_disc_credits == 4'd1) && !u_admission.i_step1_valid &&
       (u_admission.full || u_admission.threshold);
+
+  // The admitted packet makes its class backlogged but not yet eligible
+  always_comb begin
+    admit_into_empty_class_discard = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (full_due && u_admission.o_admit && (u_admission.cand_r.class_id == class_id_t'(c)) &&
+          !u_departure.o_class_nonempty[c]) begin
+        admit_into_empty_class_discard = 1'b1;
+      end
+    end
+  end
 
   cp_full_discard :
   cover property (@(posedge i_clk) full_due);
@@ -53,6 +94,8 @@ module sqm_cover_points
   cover property (@(posedge i_clk) discard_without_credit);
   cp_invalid_takes_last_credit :
   cover property (@(posedge i_clk) invalid_takes_last_credit);
+  cp_admit_into_empty_class_discard :
+  cover property (@(posedge i_clk) admit_into_empty_class_discard);
 
   // Invalid descriptors of each reason
   logic invalid_unknown;
@@ -82,8 +125,17 @@ module sqm_cover_points
   assign discard_run = u_loss_calib.phase_a && u_loss_calib.i_discard_run;
   assign fallback_discard = discard_run && u_loss_calib.fallback;
   assign high_discard = discard_run && u_loss_calib.discard_high && !u_loss_calib.fallback;
-  assign weight_load_clamps = u_loss_calib.lw_load &&
-      (u_loss_calib.cnt_load != u_loss_calib.cnt_wide);
+  // Compare the outcome of the update with and without the load clamp
+  always_comb begin
+    weight_load_clamps = 1'b0;
+    for (int n = 0; n < 5; n++) begin
+      if (u_loss_calib.u_counter.i_phase_a && u_loss_calib.u_counter.i_load_slot &&
+          (int'(u_loss_calib.u_counter.update) == n) &&
+          (u_loss_calib.u_counter.loaded[n].value != u_loss_calib.u_counter.step[n].value)) begin
+        weight_load_clamps = 1'b1;
+      end
+    end
+  end
 
   cp_fallback_discard :
   cover property (@(posedge i_clk) fallback_discard);
@@ -138,7 +190,6 @@ module sqm_cover_points
   logic      pushout_seen_r;
   class_id_t pushout_class_r;
   logic      departure_after_pushout;
-  logic      admitted_pushout;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -152,14 +203,21 @@ module sqm_cover_points
 
   assign departure_after_pushout = u_virtual_time.i_phase_b && u_virtual_time.i_step1_valid &&
       pushout_seen_r && (u_virtual_time.i_step1_class == pushout_class_r);
-  assign admitted_pushout = u_departure.phase_b && u_departure.admitted_pushout;
 
   cp_departure_after_pushout :
   cover property (@(posedge i_clk) departure_after_pushout);
-  cp_pushout_of_admitted :
-  cover property (@(posedge i_clk) admitted_pushout);
+
+  // Check a pushout never removes the packet admitted in its slot.
+  // The admitted packet is written to the allocated descriptor, so the
+  // pushed-out head must hold another one.
+  a_pushout_not_admitted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (u_departure.u_apply.removed && u_departure.u_apply.i_pushout && u_departure.u_apply.i_admit)
+      |-> (u_departure.u_apply.victim.head_desc != u_departure.u_apply.alloc_desc));
 
   // Earliest due date keys
+  // The keys are registered from the due times in the cycle before the
+  // decision, so the wrap is seen as they are loaded.
   logic key_clamped_low;
   logic key_clamped_high;
   logic due_wrapped;
@@ -169,11 +227,26 @@ module sqm_cover_points
     key_clamped_high = 1'b0;
     due_wrapped      = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (u_departure.u_edd.i_head_valid[c]) begin
-        key_clamped_low = key_clamped_low || (u_departure.u_edd.key[c] == KEY_MIN);
-        key_clamped_high = key_clamped_high || (u_departure.u_edd.key[c] == KEY_MAX);
-        due_wrapped = due_wrapped || ((u_departure.u_edd.i_head_due[c] < u_departure.u_edd.i_now) &&
-            (u_departure.u_edd.key[c] > 0));
+      due_t due;
+      if (u_departure.u_edd.valid_r[c]) begin
+        key_clamped_low  = key_clamped_low || (u_departure.u_edd.key_r[c] == KEY_MIN);
+        key_clamped_high = key_clamped_high || (u_departure.u_edd.key_r[c] == KEY_MAX);
+      end
+
+      // Select the due time the loaded key is formed from
+      due = u_departure.u_edd.i_head_due[c];
+      if (u_departure.u_edd.i_head_source[c][1]) begin
+        due = u_departure.u_edd.i_second_due[c];
+      end
+      if (u_departure.u_edd.i_head_source[c][2]) begin
+        due = u_departure.u_edd.i_insert_due[0];
+      end
+      if (u_departure.u_edd.i_head_source[c][3]) begin
+        due = u_departure.u_edd.i_insert_due[1];
+      end
+      if (u_departure.u_edd.i_load && u_departure.u_edd.i_head_valid_next[c] &&
+          (due < u_departure.u_edd.i_now_next) && (u_departure.u_edd.key_next[c] > 0)) begin
+        due_wrapped = 1'b1;
       end
     end
   end

@@ -30,7 +30,7 @@ the second form.
 | `cp_invalid_unknown_flow` | a descriptor is discarded as `UNKNOWN_FLOW` | cover property |
 | `cp_invalid_disabled_flow` | a descriptor is discarded as `DISABLED_FLOW` | cover property |
 | `cp_invalid_bad_length` | a descriptor is discarded as `BAD_LENGTH` | cover property |
-| `cp_pushout_of_admitted` | the packet admitted in step 2 is pushed out in step 3 of the same slot | cover property |
+| `cp_admit_into_empty_class_discard` | a full discard is due in a slot that admits the first packet of an empty class, which is therefore not eligible | cover property |
 | `cp_departure_after_pushout` | a pushout in one slot and a departure in the next slot remove from one class | cover property |
 
 ## Virtual time and calendar
