@@ -5,14 +5,17 @@
 module sqm_cover_points
   import sqm_pkg::*;
 #(
-    parameter int unsigned NUM_CLASSES = 8
+    parameter int unsigned NUM_CLASSES       = 8,
+    parameter int unsigned HEAD_WINDOW_DEPTH = 8
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_tx_valid,
-    input logic i_tx_ready,
-    input logic i_disc_valid,
-    input logic i_disc_ready
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input logic     i_tx_valid,
+    input logic     i_tx_ready,
+    input logic     i_disc_valid,
+    input logic     i_disc_ready,
+    input logic     i_weight_valid,
+    input flow_id_t i_weight_flow
 );
 
   // Buffer counters after steps 1 and 2
@@ -215,6 +218,33 @@ module sqm_cover_points
     (u_departure.u_apply.removed && u_departure.u_apply.i_pushout && u_departure.u_apply.i_admit)
       |-> (u_departure.u_apply.victim.head_desc != u_departure.u_apply.alloc_desc));
 
+  // Weight writes that meet a head window
+  // Products travel with the descriptors, so a held entry keeps the product of
+  // its next packet after a weight write to its flow.
+  logic [NUM_CLASSES-1:0] weight_change_held;
+  logic [NUM_CLASSES-1:0] product_refresh;
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_window
+    always_comb begin
+      weight_change_held[c] = 1'b0;
+      product_refresh[c]    = 1'b0;
+      for (int i = 0; i < HEAD_WINDOW_DEPTH; i++) begin
+        if (i_weight_valid && (i < int'(u_departure.g_window[c].u_window.state_r.count)) &&
+            (u_departure.g_window[c].u_window.entries_r[i].flow == i_weight_flow)) begin
+          weight_change_held[c] = 1'b1;
+          if (u_departure.g_window[c].u_window.entries_r[i].next_valid) begin
+            product_refresh[c] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  cp_weight_change_held :
+  cover property (@(posedge i_clk) weight_change_held != '0);
+  cp_product_refresh :
+  cover property (@(posedge i_clk) product_refresh != '0);
+
   // Earliest due date keys
   // The keys are registered from the due times in the cycle before the
   // decision, so the wrap is seen as they are loaded.
@@ -269,12 +299,15 @@ module sqm_cover_points
 endmodule
 
 bind sqm_top sqm_cover_points #(
-    .NUM_CLASSES(NUM_CLASSES)
+    .NUM_CLASSES      (NUM_CLASSES),
+    .HEAD_WINDOW_DEPTH(HEAD_WINDOW_DEPTH)
 ) u_cover_points (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_tx_valid  (o_tx_valid),
-    .i_tx_ready  (i_tx_ready),
-    .i_disc_valid(o_disc_valid),
-    .i_disc_ready(i_disc_ready)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_tx_valid    (o_tx_valid),
+    .i_tx_ready    (i_tx_ready),
+    .i_disc_valid  (o_disc_valid),
+    .i_disc_ready  (i_disc_ready),
+    .i_weight_valid(weight_valid),
+    .i_weight_flow (weight_flow)
 );

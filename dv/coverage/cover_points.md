@@ -50,8 +50,8 @@ the second form.
 | `cp_fetch_cancel` | an insert before the found buckets cancels the walker's queue | rtl/sqm_head_window.sv `end else if (previous < target) begin` |
 | `cp_search_missed_insert` | an insert lands behind the window where the search has already passed | rtl/sqm_head_window.sv `if ((state.scan == SCAN_END)` |
 | `cp_window_overflow` | an insert into a full window pushes its last entry out | rtl/sqm_head_window.sv `if (overflow) begin` |
-| `cp_weight_change_held` | a weight write reaches a flow held in a head window | rtl/sqm_head_window.sv `if (i_weight_valid && (i < int'(state.count)) && (entries[i].flow == i_weight_flow) &&` |
-| `cp_product_refresh` | a product made with an old weight is replaced | rtl/sqm_head_window.sv `if (i_refresh_valid && (i < int'(state.count)) && entries[i].next_valid &&` |
+| `cp_weight_change_held` | a weight write reaches a flow held in a head window | cover property |
+| `cp_product_refresh` | a weight write reaches a held flow whose next packet already carries its product, which it keeps | cover property |
 | `cp_search_clear_race` | a search reads a bitmap word whose bucket is cleared in the same cycle | rtl/sqm_calendar.sv `if (clear_restore) begin` |
 
 ## Departure and ports
