@@ -30,10 +30,12 @@ for file in "${lists[@]}" "$exclusions" "$cover_points" rtl/sqm.f; do
 done
 
 # Reuse the coverage of the last regression when it ran these lists and no
-# source has changed since, otherwise run the regression with coverage here
+# source has changed since, otherwise run the regression with coverage here.
+# The files that only steer this report do not count as sources.
 lists_done=$build_dir/coverage/lists.txt
 if [ -f "$lists_done" ] && [ "$(cat "$lists_done")" = "$(printf '%s\n' "${lists[@]}")" ] &&
-  [ -z "$(find rtl dv -newer "$lists_done" -print -quit)" ]; then
+  [ -z "$(find rtl dv -newer "$lists_done" ! -path dv/coverage/exclusions.txt ! -path dv/coverage/cover_points.md \
+    ! -path dv/coverage/known_shortfalls.txt ! -name README.md -print -quit)" ]; then
   echo "== reuse the coverage of the regression in $build_dir"
 else
   echo "== run the regression with coverage"
@@ -109,7 +111,8 @@ for number, text in enumerate(open(exclusions_path), 1):
             first, _, last = match[2].partition("-")
             spans = [(int(first), int(last or first))]
         rules.append({"file": file, "spans": spans, "line": number, "numeric": match[2][0].isdigit(),
-                      "points": 0, "all": match[2] == "all"})
+                      "points": 0, "all": match[2] == "all",
+                      "sections": match[2] == "ifndef-SYNTHESIS"})
 
 # Sum the merged points over module variants and instances
 points = defaultdict(int)
@@ -145,6 +148,16 @@ for (file, line, column, kind, name), count in sorted(points.items()):
 for rule in rules:
     if rule["numeric"] and rule["points"] == 0:
         failures.append(f"exclusions.txt line {rule['line']} matches no uncovered point in rtl/{rule['file']}")
+    if rule["all"] and rule["points"] != 0:
+        failures.append(f"exclusions.txt line {rule['line']} removes {rule['points']} points of rtl/{rule['file']}, "
+                        "which it marks as having none")
+sections = defaultdict(int)
+for rule in rules:
+    if rule["sections"]:
+        sections[rule["line"]] += rule["points"]
+for number, count in sections.items():
+    if count == 0:
+        failures.append(f"exclusions.txt line {number} matches no point in an `ifndef SYNTHESIS section")
 
 # Print the table
 def percent(hit, total):

@@ -10,13 +10,15 @@ every cover point of the test plan must be hit.
 scripts/coverage.sh [list]
 ```
 
-The list defaults to `dv/tests/cases/regress.txt`. The script takes about seven
-minutes on four jobs and ends with `PASS: coverage` or `FAIL: coverage`.
+The list defaults to `dv/tests/cases/regress.txt`, and `make coverage` passes
+the lists of `make test`. When the last `make test` ran the same lists and no
+file under `rtl/` or `dv/` has changed since, the script merges its data and
+runs nothing. It ends with `PASS: coverage` or `FAIL: coverage`.
 
 | Variable | Default | Meaning |
 |---|---|---|
-| `BUILD_DIR` | `build/coverage` | build, log and report folder |
-| `JOBS` | 4 | parallel runs |
+| `BUILD_DIR` | `build/verif` | build, log and report folder, shared with `make test` |
+| `JOBS` | number of cores | parallel runs, when the regression has to be run |
 | `RUN_TIMEOUT` | 1200 | seconds before a run is killed |
 | `TARGET` | 90 | line and branch target in percent |
 
@@ -52,13 +54,15 @@ merged, and the script then fails.
 ## Exclusions
 
 `exclusions.txt` has one exclusion per line: the file (a glob is allowed),
-the line or range, and the reason. The range can also be `all` for the whole
-file, or `ifndef-SYNTHESIS` for every section between `` `ifndef SYNTHESIS ``
-and its `` `endif ``. A numbered exclusion removes only the points of its
-range that were never hit, so an arm that a test reaches still counts. It
-fails the script when it matches no uncovered point, because it then no
-longer marks what it was written for. Line numbers must be updated when the
-file changes.
+the line or range, and the reason. The range can also be `all` for a file
+that must have no points at all, or `ifndef-SYNTHESIS` for every section
+between `` `ifndef SYNTHESIS `` and its `` `endif ``. A numbered exclusion
+removes only the points of its range that were never hit, so an arm that a
+test reaches still counts. An exclusion fails the script when it no longer
+marks what it was written for: a numbered one that matches no uncovered
+point, an `all` that finds points in its file, and an `ifndef-SYNTHESIS` that
+matches no point in any file. Line numbers must be updated when the file
+changes.
 
 ## Cover points
 
