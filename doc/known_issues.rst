@@ -87,11 +87,21 @@ Verification
   could miss 5 % on its least-discarded flows.
 * The loss-accuracy grid is not built.
 * ``sqm_departure`` has no unit testbench.
-* ``make coverage`` misses 90 % line coverage in ``sqm_head_window.sv``
-  (88.9 %) and two cover points of the test plan, a missed insert behind the
-  window and a calendar search racing a clear. They are listed in
-  ``dv/coverage/known_shortfalls.txt``, which the target reports but does not
-  fail on.
+* ``make coverage`` has not been run on the rebuilt admission, loss
+  calibration, EDD, departure, calendar, queue memory and registers. The
+  cover points and exclusions follow the rebuilt units and the coverage
+  builds compile, but the two builds of ``make test`` were still compiling
+  after 20 minutes on a shared machine when this list was last updated, so
+  no figure of the current RTL exists.
+* The last ``make coverage`` run, before the rebuild, missed 90 % line
+  coverage in ``sqm_head_window.sv`` (88.9 %) and two cover points of the
+  test plan, a missed insert behind the window and a calendar search racing a
+  clear. They are listed in ``dv/coverage/known_shortfalls.txt``, which the
+  target reports but does not fail on.
+* ``cp_product_refresh`` no longer sees a product being replaced, because
+  products now travel with the descriptors and a held entry keeps the
+  product of its next packet. It counts a weight write that reaches such an
+  entry, which the specification allows to keep the old weight.
 * Four of the 23 mutants (m002, m007, m018 and m023) survive their tests and
   have neither a killing test nor an equivalence proof yet. They are listed
   with their reasons in ``dv/mutants/known_survivors.txt``, which
@@ -112,10 +122,6 @@ Verification
   305,000 packets on a shared machine.
 * The CI time on two cores has not been measured. The run was stopped
   before it finished on a machine shared with other jobs (see the README).
-* ``make coverage`` fails on lines 10, 12, 13 and 14 of
-  ``dv/coverage/exclusions.txt``, which name line numbers of
-  ``sqm_calendar.sv`` and ``sqm_regs.sv`` from before those files were
-  rewritten.
 
 Sign-off
 --------
