@@ -90,9 +90,10 @@ Verification
 * ``make coverage`` has not been run on the rebuilt admission, loss
   calibration, EDD, departure, calendar, queue memory and registers. The
   cover points and exclusions follow the rebuilt units and the coverage
-  builds compile, but the two builds of ``make test`` were still compiling
-  after 20 minutes on a shared machine when this list was last updated, so
-  no figure of the current RTL exists.
+  builds compile and run. On a shared machine at three jobs each run of the
+  regression takes 150 to 220 seconds, so ``make test`` needs well over an
+  hour, and it had not finished when this list was last updated. No figure
+  of the current RTL exists yet.
 * The last ``make coverage`` run, before the rebuild, missed 90 % line
   coverage in ``sqm_head_window.sv`` (88.9 %) and two cover points of the
   test plan, a missed insert behind the window and a calendar search racing a
