@@ -385,8 +385,8 @@ module sqm_admission
       full_r           <= 1'b0;
       full_cand_r      <= 1'b0;
       cand_fits_r      <= 1'b1;
-      excess_small_r   <= 1'b0;
-      excess_r         <= '0;
+      excess_small_r   <= 1'b1;
+      excess_r         <= cells_t'(-CELL_LIMIT);
     end else if (phase_b) begin
       occupancy_r <= occupancy_nxt;
       high_r <= high_nxt;
@@ -394,7 +394,8 @@ module sqm_admission
       high_cand_r <= high_slot_r + next_high_cells;
       full_r <= (occupancy_slot_r > FULL_MARK);
       full_cand_r <= (occupancy_slot_r > FULL_MARK - occ_t'(next_cells));
-      cand_fits_r <= (occupancy_slot_r <= CELL_LIMIT - occ_t'(next_cells));
+      cand_fits_r <= (occ_t'(next_cells) <= CELL_LIMIT) &&
+          (occupancy_slot_r <= CELL_LIMIT - occ_t'(next_cells));
       excess_small_r <= (occupancy_slot_r < EXCESS_LIMIT - occ_t'(next_cells));
       excess_r <= cells_t'(occupancy_slot_r + occ_t'(next_cells) - CELL_LIMIT);
     end
