@@ -145,9 +145,12 @@ task automatic test_restart_prev_finish();
   u_mac.hold  = 0;
 
   // Empty the class with every packet of A
+  // A packet leaves two slots after its admission at the earliest, so each
+  // send is followed by a gap that lets it leave before the next is admitted.
   start_epoch = u_scoreboard.model.epoch[0];
   for (int unsigned i = 0; i < 4095; i++) begin
     u_fabric.send_any(flow_a, 64);
+    wait_cycles(6);
     if (i % 1024 == 0) tb_note($sformatf("cycle %0d: %0d isolated packets of A", now_cycle(), i));
   end
   wait_cycles(40);
@@ -590,7 +593,19 @@ task automatic test_no_low_packet();
             u_scoreboard.model.high_cells,
             u_scoreboard.model.stat_threshold
             ));
+
+  // Admit the low packet, which is no head in its own slot, so nothing is due
   u_fabric.send(flow_low, 64, 32'hA0000);
+  wait_cycles(60);
+  if (u_scoreboard.model.stat_threshold != 0 || u_scoreboard.model.class_packets[0] != 1)
+    tb_fail($sformatf(
+            "cycle=%0d the admission of the only low packet took %0d threshold discards",
+            now_cycle(),
+            u_scoreboard.model.stat_threshold
+            ));
+
+  // Admit one more high packet once the low flow is visible
+  u_fabric.send_any(flow_high_a, 64);
   wait_cycles(60);
   tb_note($sformatf(
           "cycle %0d: H %0d, threshold discards %0d, class 0 pushed out %0d",
