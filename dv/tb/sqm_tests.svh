@@ -759,10 +759,13 @@ task automatic test_epoch_wrap();
   u_mac.paced = 0;
 
   // Flow A empties class 0 with finish 32768, then 65535 more restarts
+  // Each packet of B is spaced to leave before the next one is admitted,
+  // because it can leave two slots after its admission at the earliest.
   u_fabric.send_any(flow_a, 128);
   wait_cycles(40);
   for (int unsigned i = 0; i < 65535; i++) begin
     u_fabric.send_any(flow_b, 64);
+    wait_cycles(6);
     if (i % 8192 == 0) tb_note($sformatf("cycle %0d: %0d class restarts", now_cycle(), i + 1));
   end
   wait_cycles(40);
