@@ -7,7 +7,6 @@ import shutil
 import subprocess
 import sys
 import tempfile
-from collections import Counter
 from pathlib import Path
 
 from mutants import ROOT, apply_row, build_check, read_table, source_lines, write_table
@@ -246,11 +245,8 @@ def main():
     control = min(total, max(0, (args.live + 1) // 2 - sum(row["kind"] == "control" for row in live)))
     files = args.files or sorted(f"rtl/{path.name}" for path in (ROOT / "rtl").glob("sqm_*.sv")
                                  if path.name not in EXCLUDED)
-    taken = {(row["file"], row["old"]) for row in live}
-    # Leave out lines whose text is not unique in their file, since a row is found by its old text
-    counts = {file: Counter(text.strip() for text in source_lines(ROOT / "rtl", file)) for file in files}
-    pool = [line for line in candidates(files)
-            if (line["file"], line["old"]) not in taken and counts[line["file"]][line["old"]] == 1]
+    taken = {(row["file"], row["line"]) for row in live}
+    pool = [line for line in candidates(files) if (line["file"], line["line"]) not in taken]
     pairs = shuffle([(line["file"], line["line"], option) for line in pool for option in line["options"]])
     number = max([int(row["id"][1:]) for row in rows] + [0])
     for kind, wanted in (("control", control), ("datapath", total - control)):

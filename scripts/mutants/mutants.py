@@ -42,22 +42,23 @@ def make_tree(destination):
                     ignore=lambda folder, names: ["build", ".git"] if Path(folder) == ROOT else [])
 
 
-# Find the line of a row by its old text, which must occur exactly once
+# Find the line of a row as the occurrence of its old text nearest to its recorded line
 def locate(tree, row):
     if not (Path(tree) / row["file"]).exists():
         return None, f"line gone: {row['file']} no longer exists"
     lines = source_lines(Path(tree) / "rtl", row["file"])
     matches = [number for number, text in enumerate(lines, 1) if text.strip() == row["old"]]
-    if len(matches) == 1:
-        return matches[0], None
-    return None, f"line gone: the old text occurs {len(matches)} times in {row['file']}"
+    if not matches:
+        return None, f"line gone: the old text no longer occurs in {row['file']}"
+    return min(matches, key=lambda number: (abs(number - row["line"]), number)), None
 
 
-# Apply one row to a tree
+# Apply one row to a tree and record the line it was found at
 def apply_row(tree, row):
     number, error = locate(tree, row)
     if error:
         return error
+    row["line"] = number
     path = Path(tree) / row["file"]
     lines = path.read_text().split("\n")
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]

@@ -167,26 +167,26 @@ def main():
 
     if args.update:
         table = read_table(args.table)
-        results = {row["id"]: status for row, status in zip(rows, statuses)}
+        results = {row["id"]: (status, row["line"]) for row, status in zip(rows, statuses)}
         for row in table:
-            row["status"] = results.get(row["id"], row["status"])
+            row["status"], row["line"] = results.get(row["id"], (row["status"], row["line"]))
         write_table(args.table, table)
 
-    # Survivors listed as waived or open are reported but do not fail the run
+    # Report the listed survivors. Only a waived one passes, because an open one has no test yet.
     waived = [key for key, survivor in survivors.items() if survivor["verdict"] == "waived"]
     known = 0
     for row, status in zip(rows, statuses):
         survivor = survivors.get(row["id"])
         if status == "survived" and survivor and survivor["verdict"] != "equivalent":
             print(f"KNOWN-SURVIVED {row['id']} ({survivor['verdict']}): {survivor['reason']}")
-            known += 1
+            known += survivor["verdict"] == "waived"
     passed = sum(status in ("killed", "equivalent") for status in statuses)
     failed = len(statuses) - passed - known
     if len(waived) > MOST_WAIVED:
         print(f"FAIL: {len(waived)} survivors are waived, at most {MOST_WAIVED} may be")
         failed += 1
     print("summary: " + ", ".join(f"{statuses.count(s)} {s}" for s in sorted(set(statuses))))
-    print(f"{'PASS' if failed == 0 else 'FAIL'}: {passed} passed, {failed} failed, {known} known")
+    print(f"{'PASS' if failed == 0 else 'FAIL'}: {passed} passed, {failed} failed, {known} waived")
     sys.exit(failed != 0)
 
 

@@ -10,7 +10,7 @@ is a one-line change to one RTL line. It is applied to a copy of the source tree
 |---|---|
 | `id` | Mutant name (`m001` on), never reused while the row stays |
 | `file` | RTL file, relative to the repository root |
-| `line` | Line number in that file when the row was drawn, for reference only |
+| `line` | Line number in that file where the old text was last found |
 | `old` | Exact text of the line, without its indentation |
 | `new` | Text that replaces it |
 | `operator` | Fault from the operator list below |
@@ -18,9 +18,11 @@ is a one-line change to one RTL line. It is applied to a copy of the source tree
 | `test` | Command, run from the root of the copy, that must fail on the mutant |
 | `status` | `drawn` until run, then the result of the last run |
 
-The tools find the line of a row by its old text, so a row follows its line when the file is
-edited above it. The old text must occur exactly once in the file. When it occurs nowhere, or more
-than once, the row has lost its line.
+The tools find the line of a row as the occurrence of its old text, compared exactly after the
+indentation, that is nearest to the recorded line, and they write the line found back into the
+table. A row therefore follows its line when the file is edited above it. A row has lost its line
+only when its old text no longer occurs in its file, or the file no longer exists. A line that
+moved with its module into another file counts as lost.
 
 A control line is a condition (`if`), or an assignment of a state, of a one-bit decision or of a
 comparison. Every other line is datapath. Half of the rows of the table are control lines.
@@ -43,8 +45,7 @@ The fault of a line is chosen from this fixed list, among the operators that app
 | `next_enum_value` | a state or other enum constant replaced by the next member of its type |
 
 Operators inside index brackets are left alone, and so are assertions, declarations and the
-`ifndef SYNTHESIS` blocks. The packages, the RAM wrappers and the FIFO are not drawn from, and
-neither is a line whose text occurs more than once in its file.
+`ifndef SYNTHESIS` blocks. The packages, the RAM wrappers and the FIFO are not drawn from.
 
 ## Keeping the table
 
@@ -91,7 +92,7 @@ touches. The rows run in parallel (`--jobs`, each test with two jobs), each with
 | `survived` | the test passed | failed |
 | `no-build` | the mutant does not elaborate, or the test failed before its first case | failed |
 | `timeout` | the wall-clock limit was reached | failed |
-| `gone` | the old text does not occur exactly once in its file | failed |
+| `gone` | the old text no longer occurs in its file | failed |
 | `untested` | the test fails without the mutant | failed |
 
 The script prints one line per mutant and ends with the count of passed and failed rows.
@@ -113,6 +114,8 @@ scripts/mutants/equivalence.py m012 --param NUM_FLOWS=4 --param NUM_CELLS=4 \
 
 The proof reads the changed unit alone at the given parameters with `read_slang` into eqy. Use
 `--nomatch` for a register whose encoding the mutant changes, so that eqy proves it inside its
-partition by induction rather than matching it by name. A waived or open survivor is reported by
-`make mutants` but does not fail it, and it stands in `doc/known_issues.rst`. At most two survivors
-may be waived, and the run fails when more are.
+partition by induction rather than matching it by name.
+
+A waived survivor is reported by `make mutants` but does not fail it. At most two survivors may be
+waived, and the run fails when more are. An open survivor still fails the run, because it has
+neither a test nor a proof yet. Both stand in `doc/known_issues.rst` with their reason.
