@@ -21,6 +21,9 @@ MOST_WAIVED = 2
 # Each test prints one of these once its build is done and its first case starts
 RUN_STARTED = re.compile(r"^(loss_calib: \d+ delay classes, seed|run: |== run )", re.M)
 
+# A top-level run stopped by the wall-clock limit of run_regress.sh exits with 124 or 137
+RUN_TIMED_OUT = re.compile(r"^FAIL .*no verdict \(exit (124|137)\)", re.M)
+
 
 # Run one test command in a tree and judge it: pass, fail, no-build or timeout
 def run_test(tree, command, timeout, log, environment, started=None):
@@ -43,8 +46,11 @@ def run_test(tree, command, timeout, log, environment, started=None):
                 started.set()
     if started:
         started.set()
-    if verdict == "fail" and not RUN_STARTED.search(Path(log).read_text(errors="replace")):
+    text = Path(log).read_text(errors="replace")
+    if verdict == "fail" and not RUN_STARTED.search(text):
         verdict = "no-build"
+    elif verdict == "fail" and RUN_TIMED_OUT.search(text):
+        verdict = "timeout"
     return verdict, int(time.time() - start)
 
 
@@ -121,7 +127,7 @@ def main():
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
     parser.add_argument("--build", default=str(ROOT / "build/mutants"))
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
-                        help="mutants at once, each test using two jobs")
+                        help="mutants at once, each test using JOBS jobs (default 2)")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per test")
     parser.add_argument("--keep", action="store_true", help="keep the build products of each mutant")
     parser.add_argument("--update", action="store_true", help="write the results into the status column")
@@ -136,7 +142,7 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
 
     # Share one compiler cache between the copies, and stop a top-level list at its first failure
-    environment = dict(os.environ, STOP_ON_FAIL="1", JOBS="2",
+    environment = dict(os.environ, STOP_ON_FAIL="1", JOBS=os.environ.get("JOBS", "2"),
                        CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache")))
 
     # Run the unmodified tests beside the mutants, and the longest tests first. Each baseline

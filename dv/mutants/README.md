@@ -83,7 +83,7 @@ Every test command also runs once on an unmodified copy, beside the mutants, and
 killed only where that baseline passes. A top-level list stops at its first failing run. The copies
 share one ccache folder (`build/ccache`), so a mutant recompiles only the C++ that its change
 touches. The rows run in parallel (`--jobs`, each test with two jobs), each with a wall-clock limit
-(`--timeout`, in seconds).
+(`--timeout`, in seconds). Set `JOBS` to change the jobs of each test.
 
 | Result | Meaning | Counted as |
 |---|---|---|
@@ -91,7 +91,7 @@ touches. The rows run in parallel (`--jobs`, each test with two jobs), each with
 | `equivalent` | the test passed and the eqy proof listed for the row passed | passed |
 | `survived` | the test passed | failed |
 | `no-build` | the mutant does not elaborate, or the test failed before its first case | failed |
-| `timeout` | the wall-clock limit was reached | failed |
+| `timeout` | the wall-clock limit of the row, or of one top-level run, was reached | failed |
 | `gone` | the old text no longer occurs in its file | failed |
 | `untested` | the test fails without the mutant | failed |
 
