@@ -59,7 +59,7 @@ def main():
         gold_files=" ".join(str(ROOT / file) for file in files),
         gate_files=" ".join(str(work / "gate" / file) for file in files),
         top=unit.stem, params=params, depth=args.depth, match=match))
-    command = ["eqy", "-j", str(os.cpu_count() or 1), "-f", "-d", str(work / "eqy"), str(work / "proof.eqy")]
+    command = ["eqy", "-j", os.environ.get("JOBS", "2"), "-f", "-d", str(work / "eqy"), str(work / "proof.eqy")]
     result = subprocess.run(command, capture_output=True, text=True)
     (work / "eqy.log").write_text(result.stdout + result.stderr)
     verdict = "PASS" if result.returncode == 0 and "DONE (PASS" in result.stdout else "FAIL"
