@@ -64,19 +64,25 @@ def prune(tree):
             path.unlink()
 
 
-def baseline(index, command, build, timeout, environment, built, previous):
+def baseline(index, command, build, timeout, environment, built, previous, slots):
     previous.wait()
     tree = build / f"baseline{index}"
-    make_tree(tree)
-    environment = dict(environment, STOP_ON_FAIL="0")
-    verdict, seconds = run_test(tree, command, timeout, tree / "test.log", environment, built)
-    prune(tree)
+    with slots:
+        make_tree(tree)
+        environment = dict(environment, STOP_ON_FAIL="0")
+        verdict, seconds = run_test(tree, command, timeout, tree / "test.log", environment, built)
+        prune(tree)
     print(f"baseline {verdict:9} {command} ({seconds} s, {tree}/test.log)", flush=True)
     return verdict
 
 
-def mutant(row, build, timeout, baselines, environment, keep, built):
+def mutant(row, build, timeout, baselines, environment, keep, built, slots):
     built.wait()
+    with slots:
+        return mutant_run(row, build, timeout, baselines, environment, keep)
+
+
+def mutant_run(row, build, timeout, baselines, environment, keep):
     tree = build / row["id"]
     make_tree(tree)
     error = apply_row(tree, row)
@@ -127,7 +133,7 @@ def main():
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
     parser.add_argument("--build", default=str(ROOT / "build/mutants"))
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
-                        help="mutants at once, each test using JOBS jobs (default 2)")
+                        help="tests at once, baselines included, each using JOBS jobs (default 2)")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per test")
     parser.add_argument("--keep", action="store_true", help="keep the build products of each mutant")
     parser.add_argument("--update", action="store_true", help="write the results into the status column")
@@ -154,12 +160,13 @@ def main():
     previous = [threading.Event()] + [built[command] for command in commands]
     previous[0].set()
     print(f"mutants: {len(rows)} rows, {len(commands)} tests, {args.jobs} jobs", flush=True)
+    slots = threading.Semaphore(args.jobs)
     with ThreadPoolExecutor(args.jobs + len(commands)) as pool:
         baselines = {command: pool.submit(baseline, index, command, build, args.timeout, environment,
-                                          built[command], previous[index - 1])
+                                          built[command], previous[index - 1], slots)
                      for index, command in enumerate(commands, 1)}
         futures = [pool.submit(mutant, row, build, args.timeout, baselines, environment, args.keep,
-                               built[row["test"]])
+                               built[row["test"]], slots)
                    for row in rows]
         statuses = [future.result() for future in futures]
         usable = {command: future.result() == "pass" for command, future in baselines.items()}

@@ -82,8 +82,8 @@ Each row gets its own copy of the working tree with the change applied, and its 
 Every test command also runs once on an unmodified copy, beside the mutants, and a mutant counts as
 killed only where that baseline passes. A top-level list stops at its first failing run. The copies
 share one ccache folder (`build/ccache`), so a mutant recompiles only the C++ that its change
-touches. The rows run in parallel (`--jobs`, each test with two jobs), each with a wall-clock limit
-(`--timeout`, in seconds). Set `JOBS` to change the jobs of each test.
+touches. The rows run in parallel, with at most `--jobs` tests at once, baselines included. Each test uses
+`JOBS` jobs (two by default) and has a wall-clock limit (`--timeout`, in seconds).
 
 | Result | Meaning | Counted as |
 |---|---|---|
