@@ -22,6 +22,7 @@ memory_map
 [strategy sat]
 use sat
 depth {depth}
+timeout {sat_timeout}
 
 [strategy sby]
 use sby
@@ -37,6 +38,8 @@ def main():
     parser.add_argument("--nomatch", action="append", default=[],
                         help="signal of the unit to prove inside its partition, such as a recoded state")
     parser.add_argument("--depth", type=int, default=5)
+    parser.add_argument("--sat-timeout", type=int, default=60,
+                        help="seconds of the sat strategy on a partition before sby takes it over")
     parser.add_argument("--build", default=str(ROOT / "build/mutants/equivalence"))
     args = parser.parse_args()
 
@@ -58,7 +61,8 @@ def main():
     (work / "proof.eqy").write_text(EQY.format(
         gold_files=" ".join(str(ROOT / file) for file in files),
         gate_files=" ".join(str(work / "gate" / file) for file in files),
-        top=unit.stem, params=params, depth=args.depth, match=match))
+        top=unit.stem, params=params, depth=args.depth, sat_timeout=args.sat_timeout,
+        match=match))
     command = ["eqy", "-j", os.environ.get("JOBS", "2"), "-f", "-d", str(work / "eqy"), str(work / "proof.eqy")]
     result = subprocess.run(command, capture_output=True, text=True)
     (work / "eqy.log").write_text(result.stdout + result.stderr)
