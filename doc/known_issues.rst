@@ -92,15 +92,24 @@ Verification
   window and a calendar search racing a clear. They are listed in
   ``dv/coverage/known_shortfalls.txt``, which the target reports but does not
   fail on.
-* Four of the 23 mutants (m002, m007, m018 and m023) survive their tests and
-  have neither a killing test nor an equivalence proof yet. They are listed
-  with their reasons in ``dv/mutants/known_survivors.txt``, which
-  ``make mutants`` reports but does not fail on.
-* The mutant table holds 23 live rows, not 30. Seven rows lost their lines:
-  four because their old text occurs twice in its file, and three (m008,
-  m009 and m010) with the rewrites of the queue memory, the registers and the
-  calendar. The refill draw (``scripts/mutants/draw.py --live 30``) waits for
-  the rewrite of the scheduling units.
+* The mutant run of the current table of 30 rows was stopped before it
+  finished, because each top-level mutant took 10 to 15 minutes to build and
+  run on a shared machine at three tests at once. It reached four rows: m003
+  and m014 were killed, and m002 and m005 survived. In
+  ``dv/mutants/mutants.tsv`` a row that this run did not reach shows
+  ``drawn``, or the status of its last run on earlier RTL.
+* m002 (the restart of a head window tied off) survives the quick list. It
+  has neither a killing test nor a proof, and ``make mutants`` fails on it.
+* m005 (the first-item test of the window's queue check tied to true)
+  survives the quick list. It has neither a killing test nor a proof, and
+  ``make mutants`` fails on it.
+* m018 (the initial value of the window's remaining-entry count) is not
+  expected to change the design, because that variable is written before
+  every read. Its eqy proof was stopped after 15 minutes without a verdict,
+  so the row stays open.
+* ``min no_low_packet 5`` and ``min restart_prev_finish 5`` fail on the
+  unmutated design, so they are left out of the mutants' quick list
+  (``dv/tests/cases/mutant_quick.txt``) until they pass.
 * The conservation proof is bounded at 34 cycles, which reaches only the
   first packets that leave the block. k-induction does not converge. Full
   discards are not reached at that size, because the full mark lies below

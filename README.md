@@ -111,7 +111,7 @@ machine, on the RTL of this repository.
 | Calendar search returns the earliest set bucket in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 cycles | `make formal` |
 | Line and branch coverage of the RTL | 99.1 % of lines, 98.2 % of branches, 36 of 38 cover points | `make coverage` |
-| Mutants (deliberate one-line faults on copies) | 20 of 25 killed, 1 proved equivalent, 4 open | `make mutants` |
+| Mutants (deliberate one-line faults on copies) | 4 of 30 rows run: 2 killed, 2 survived | `make mutants` |
 
 The regression and coverage figures were taken before the flow configuration
 got its APB copy. After that change, 26 runs of the regression were repeated
@@ -119,19 +119,13 @@ on both builds (the flow-table, register, reset, configuration-change and
 previous-finish tests among them) and pass. The full list of 82 runs has not
 been run again.
 
-The mutant figures are the last run of each row. Three rows left the table
-when their lines were removed from `sqm_queue_mem.sv` and `sqm_regs.sv`, and
-the rows of those two files have not been run again since.
-| Mutants (deliberate one-line faults on copies) | 21 of 30 killed, 1 proved equivalent, 8 open | `make mutants` |
 | Enqueues and departures per cycle, 64-byte packets offered in every cycle, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (148.81 Mpps), 11,247 pushouts, both builds | `make test` (`rate_pushout`) |
 | Removals per slot, one flow of 64-byte packets above the full mark, MAC at 148.8 Mpps with short stalls | 1.0000, about 2,000 pushouts between two departures in 10,000 slots | `make test` (`lone_flow_pushout`) |
 | Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | broken, up to 1.53 times the bound at the default size and 1.55 at the minimum (known issue) | `make test` (`fairness`) |
-The mutant figures come from the 8-core CI run on commit f9bc42c, before the
-flow-table rewrite of `sqm_queue_mem.sv` and `sqm_regs.sv` was merged. In
-that run the equivalence proof of m012 was stopped with the run, and the
-figure counts its own run of `scripts/mutants/equivalence.py` on the same RTL.
-Two rows (m008 and m009) have since left the table with their lines, and the
-rows of those two files have not been run on the rewritten files.
+The mutant figure comes from `scripts/mutants/run.py`, the script behind
+`make mutants`, run with three tests at once on the current table of 30 rows.
+That run was stopped before it finished, and the rows it did not reach are
+listed as known issues.
 
 The `make long` figure was taken before the reset of the multiplier's valid
 pipe was added. That change only affects the cycles after a reset of one or
