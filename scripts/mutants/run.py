@@ -21,6 +21,9 @@ MOST_WAIVED = 2
 # Each test prints one of these once its build is done and its first case starts
 RUN_STARTED = re.compile(r"^(loss_calib: \d+ delay classes, seed|run: |== run )", re.M)
 
+# A top-level run stopped by the wall-clock limit of run_regress.sh exits with 124 or 137
+RUN_TIMED_OUT = re.compile(r"^FAIL .*no verdict \(exit (124|137)\)", re.M)
+
 
 # Run one test command in a tree and judge it: pass, fail, no-build or timeout
 def run_test(tree, command, timeout, log, environment, started=None):
@@ -43,8 +46,11 @@ def run_test(tree, command, timeout, log, environment, started=None):
                 started.set()
     if started:
         started.set()
-    if verdict == "fail" and not RUN_STARTED.search(Path(log).read_text(errors="replace")):
+    text = Path(log).read_text(errors="replace")
+    if verdict == "fail" and not RUN_STARTED.search(text):
         verdict = "no-build"
+    elif verdict == "fail" and RUN_TIMED_OUT.search(text):
+        verdict = "timeout"
     return verdict, int(time.time() - start)
 
 
@@ -58,19 +64,25 @@ def prune(tree):
             path.unlink()
 
 
-def baseline(index, command, build, timeout, environment, built, previous):
+def baseline(index, command, build, timeout, environment, built, previous, slots):
     previous.wait()
     tree = build / f"baseline{index}"
-    make_tree(tree)
-    environment = dict(environment, STOP_ON_FAIL="0")
-    verdict, seconds = run_test(tree, command, timeout, tree / "test.log", environment, built)
-    prune(tree)
+    with slots:
+        make_tree(tree)
+        environment = dict(environment, STOP_ON_FAIL="0")
+        verdict, seconds = run_test(tree, command, timeout, tree / "test.log", environment, built)
+        prune(tree)
     print(f"baseline {verdict:9} {command} ({seconds} s, {tree}/test.log)", flush=True)
     return verdict
 
 
-def mutant(row, build, timeout, baselines, environment, keep, built):
+def mutant(row, build, timeout, baselines, environment, keep, built, slots):
     built.wait()
+    with slots:
+        return mutant_run(row, build, timeout, baselines, environment, keep)
+
+
+def mutant_run(row, build, timeout, baselines, environment, keep):
     tree = build / row["id"]
     make_tree(tree)
     error = apply_row(tree, row)
@@ -121,7 +133,7 @@ def main():
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
     parser.add_argument("--build", default=str(ROOT / "build/mutants"))
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
-                        help="mutants at once, each test using two jobs")
+                        help="tests at once, baselines included, each using JOBS jobs (default 2)")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per test")
     parser.add_argument("--keep", action="store_true", help="keep the build products of each mutant")
     parser.add_argument("--update", action="store_true", help="write the results into the status column")
@@ -136,7 +148,7 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
 
     # Share one compiler cache between the copies, and stop a top-level list at its first failure
-    environment = dict(os.environ, STOP_ON_FAIL="1", JOBS="2",
+    environment = dict(os.environ, STOP_ON_FAIL="1", JOBS=os.environ.get("JOBS", "2"),
                        CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache")))
 
     # Run the unmodified tests beside the mutants, and the longest tests first. Each baseline
@@ -148,12 +160,13 @@ def main():
     previous = [threading.Event()] + [built[command] for command in commands]
     previous[0].set()
     print(f"mutants: {len(rows)} rows, {len(commands)} tests, {args.jobs} jobs", flush=True)
+    slots = threading.Semaphore(args.jobs)
     with ThreadPoolExecutor(args.jobs + len(commands)) as pool:
         baselines = {command: pool.submit(baseline, index, command, build, args.timeout, environment,
-                                          built[command], previous[index - 1])
+                                          built[command], previous[index - 1], slots)
                      for index, command in enumerate(commands, 1)}
         futures = [pool.submit(mutant, row, build, args.timeout, baselines, environment, args.keep,
-                               built[row["test"]])
+                               built[row["test"]], slots)
                    for row in rows]
         statuses = [future.result() for future in futures]
         usable = {command: future.result() == "pass" for command, future in baselines.items()}
@@ -167,26 +180,26 @@ def main():
 
     if args.update:
         table = read_table(args.table)
-        results = {row["id"]: status for row, status in zip(rows, statuses)}
+        results = {row["id"]: (status, row["line"]) for row, status in zip(rows, statuses)}
         for row in table:
-            row["status"] = results.get(row["id"], row["status"])
+            row["status"], row["line"] = results.get(row["id"], (row["status"], row["line"]))
         write_table(args.table, table)
 
-    # Survivors listed as waived or open are reported but do not fail the run
+    # Report the listed survivors. Only a waived one passes, because an open one has no test yet.
     waived = [key for key, survivor in survivors.items() if survivor["verdict"] == "waived"]
     known = 0
     for row, status in zip(rows, statuses):
         survivor = survivors.get(row["id"])
         if status == "survived" and survivor and survivor["verdict"] != "equivalent":
             print(f"KNOWN-SURVIVED {row['id']} ({survivor['verdict']}): {survivor['reason']}")
-            known += 1
+            known += survivor["verdict"] == "waived"
     passed = sum(status in ("killed", "equivalent") for status in statuses)
     failed = len(statuses) - passed - known
     if len(waived) > MOST_WAIVED:
         print(f"FAIL: {len(waived)} survivors are waived, at most {MOST_WAIVED} may be")
         failed += 1
     print("summary: " + ", ".join(f"{statuses.count(s)} {s}" for s in sorted(set(statuses))))
-    print(f"{'PASS' if failed == 0 else 'FAIL'}: {passed} passed, {failed} failed, {known} known")
+    print(f"{'PASS' if failed == 0 else 'FAIL'}: {passed} passed, {failed} failed, {known} waived")
     sys.exit(failed != 0)
 
 
