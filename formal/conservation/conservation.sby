@@ -23,6 +23,8 @@ prep -top conservation_proof
 ../../rtl/sqm_calendar.sv
 ../../rtl/sqm_admission.sv
 ../../rtl/sqm_loss_calib_divider.sv
+../../rtl/sqm_loss_calib_meter.sv
+../../rtl/sqm_loss_calib_counter.sv
 ../../rtl/sqm_loss_calib.sv
 ../../rtl/sqm_regs.sv
 ../../rtl/sqm_queue_mem_table.sv
