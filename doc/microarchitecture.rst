@@ -64,12 +64,17 @@ Phase A decides the slot:
 1. ``sqm_departure`` picks the departure when a transmit credit is free. The
    EDD keys of the class heads were formed and registered in the phase B
    before, so the choice is one level of compares (see Earliest due date).
-   It drives the step-1 removal (valid, class, one-hot class, cells) and,
-   per class, whether the class still holds packets after step 1.
-2. ``sqm_admission`` decides from the step-1 result whether the candidate at
-   the head of the input queue is admitted, discarded as invalid or held. It
-   then decides whether a full or threshold discard is due and asks
-   ``sqm_loss_calib`` for the priority and victim class.
+   It drives the step-1 removal as a one-hot class.
+2. ``sqm_admission`` selects with that one-hot class the buffer-limit check
+   that it prepared for the departure of each class's head, or the one for
+   no departure, and so decides whether the candidate at the head of the
+   input queue is admitted, discarded as invalid or held. A discard can run
+   only in a slot without a departure, so the full-mark and threshold
+   compares were prepared for that case alone, with and without the
+   candidate. ``sqm_loss_calib`` gives the wanted priority from a registered
+   compare of CNT and LW, and the victim of each priority from an all-pairs
+   compare matrix over the registered sums of deficit and meter, masked by
+   the classes with a visible head.
 3. ``sqm_departure`` turns a due discard into a pushout of the victim class
    when step 1 removed nothing.
 
@@ -122,9 +127,9 @@ restart under it, but it is not in the window. An admission to the flow in
 slot k + 1 is recorded as the next packet of the inserted entry, and its
 finish time is added to the stamp in phase B of slot k + 1.
 
-``sqm_top`` runs a discard only when a class has a visible head, and a
-threshold discard only when a low-loss-priority class has one. The loss
-calibration takes the visible heads as its eligible classes.
+A discard is due only when a class has a visible head, and a threshold
+discard only when a low-loss-priority class has one. The admission and the
+loss calibration take the visible heads as the eligible classes.
 
 Interfaces between units
 ------------------------
@@ -148,19 +153,19 @@ Phase-A decision
      - From
      - To
      - Meaning
-   * - ``step1_valid``, ``step1_class``, ``step1_cells``, ``step1_onehot``
+   * - ``step1_valid``, ``step1_onehot``
      - departure
      - admission
      - step-1 departure of this slot
    * - ``head_visible[c]``, ``head_cells[c]``, ``tx_credit``
      - departure
-     - admission
+     - admission, loss calibration
      - registered at the end of the phase B before: class c has a visible
        head, the cells of that head, a transmit credit is free
-   * - ``nonempty_after_step1[c]``
-     - departure
+   * - ``want_low``, ``victim_onehot``
+     - loss calibration
      - admission
-     - class c holds a packet after step 1
+     - wanted priority of a full discard, victim of the discard
    * - ``disc_credits``
      - pushout
      - admission
