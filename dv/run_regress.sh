@@ -167,5 +167,5 @@ if [ "$missing" -gt 0 ]; then
   failed=$((failed + missing))
 fi
 [ "$coverage" = 1 ] && printf '%s\n' "${lists[@]}" >"$build_dir/coverage/lists.txt"
-echo "$passed passed, $failed failed ($((failed - unexpected)) known)"
+echo "$passed passed, $unexpected failed, $((failed - unexpected)) known failures"
 [ "$unexpected" -eq 0 ]

@@ -2,7 +2,8 @@
 # Test runner
 #
 # Usage: run_tests.sh LOG_DIR NAME=COMMAND...
-# The last "N passed, N failed" line of each command counts. A command that
+# The last "N passed, N failed" line of each command counts, with the known
+# failures that it lists after it ("N known failures"). A command that
 # prints no such line counts as one failure, and so does a non-zero exit
 # with no failure counted.
 set -euo pipefail
@@ -33,6 +34,7 @@ done
 # Add up the last summary line of each command
 total_passed=0
 total_failed=0
+total_known=0
 summary=()
 for test in "$@"; do
   name=${test%%=*}
@@ -46,12 +48,17 @@ for test in "$@"; do
   fi
   passed=$(sed -E 's/^([^:]*: )?([0-9]+) passed.*/\2/' <<<"$line")
   failed=$(sed -E 's/^([^:]*: )?[0-9]+ passed, ([0-9]+) failed.*/\2/' <<<"$line")
+  known=0
+  if [[ $line =~ ([0-9]+)\ known\ failures ]]; then
+    known=${BASH_REMATCH[1]}
+  fi
   if ((status != 0 && failed == 0)); then
     failed=1
   fi
   total_passed=$((total_passed + passed))
   total_failed=$((total_failed + failed))
-  summary+=("$name: $passed passed, $failed failed (exit $status, ${elapsed} s)")
+  total_known=$((total_known + known))
+  summary+=("$name: $passed passed, $failed failed, $known known failures (exit $status, ${elapsed} s)")
 done
 
 echo "Test summary"
@@ -61,5 +68,6 @@ if ((total_failed == 0 && total_passed > 0)); then
 else
   echo "FAIL: test"
 fi
-echo "$total_passed passed, $total_failed failed" | tee "$log_dir/summary.txt"
+echo "$total_passed passed, $total_failed failed, $total_known known failures" |
+  tee "$log_dir/summary.txt"
 ((total_failed == 0 && total_passed > 0))
