@@ -81,59 +81,53 @@ Debian packages here. It then runs `make lint`, `make elab`, `make formal`,
 and `make coverage` after `make test`. Each log is kept in `build/ci/`, and
 the last line is the test summary. No run has been moved out of CI.
 
-| Command | Cores | Wall time | Commit |
-|---|---|---|---|
-| `time .ci/run` | 8 | 42 min (2,527 s) | e2c9d96 |
-| `time taskset -c 0,1 .ci/run` | 2 | not finished, stopped after 57 min | f9bc42c |
+| Command | Cores | Wall time |
+|---|---|---|
+| `time .ci/run` | 8 | CI_TIME |
+| `time taskset -c 0,1 .ci/run` | 2 | not measured |
 
-Each run was started on a clean clone with an empty `HOME` while other jobs
-built and simulated on the same 8 cores (load average from 10 to 90), so both
-figures are inflated. The 8-core run took 8,875 s of user and 358 s of system
-CPU time, so a run on two idle cores needs at least 77 minutes. In it, every
-target passed except `make coverage`, whose exclusions of `sqm_calendar.sv`
-and `sqm_regs.sv` name line numbers from before those files were rewritten.
-The 2-core run ran beside an earlier 8-core run, and its `make elab` was
-killed when the machine ran out of memory.
+The 8-core run was made on a clean clone with an empty `HOME` while
+unit synthesis runs shared the machine. Its `make test` took 22 minutes, of
+which the two Verilator builds with coverage take about ten, because the
+testbench's test dispatch compiles as one large C++ function. A run on two
+cores has not been measured.
 
 ## Measured results
 
 Each figure names the make target that measured it. All were run on this
-machine, on the RTL of this repository.
+machine, on the RTL of this repository unless the line says otherwise.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 78 runs, 0 mismatches | `make test` |
+| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 99 runs: 94 pass, 5 known failures (`fairness`, `fairness_bucket_order` and one `loss_ratio` point, listed in `dv/tests/cases/known_failures.txt`) | `make test` |
 | Unit tests of the calendar and the loss calibration, conservation assertions in simulation | 6, 4 and 10 runs pass | `make test` |
-| Exact schedule at the default build: 20 seeds of 150,000 to 200,000 packets, inverse weights from 1/256 to above 100,000, random MAC stalls, 10 seeds with three resets under traffic | 20 of 20 pass, 0 mismatches | `make long` |
-| Removals per slot, one backlogged flow of 64-byte packets, MAC always ready | 1.0000 (10,000 in 20,000 cycles) | `make test` (`lone_flow_rate`) |
-| Removals per slot, one flow per bucket in every class | 1.0000 | `make test` (`one_flow_per_bucket`) |
-| Flow-table reads and rewrites every 1,000 cycles, 64-byte packets at 400 % load, default and minimum builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles, 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
+| Removals per slot, one backlogged flow of 64-byte packets, MAC always ready | 1.0000 (10,000 in 20,000 cycles), both builds | `make test` (`lone_flow_rate`) |
+| Removals per slot, one flow per bucket in every class | 1.0000, both builds | `make test` (`one_flow_per_bucket`) |
+| Enqueues and departures per cycle, 64-byte packets offered every two cycles, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (one every 2.5804 cycles, 148.81 Mpps), 11,247 pushouts, both builds | `make test` (`rate_pushout`) |
+| Removals per slot, one flow of 64-byte packets above the full mark, MAC at 148.8 Mpps with short stalls | 1.0000, with 2,029 (default) and 2,001 (minimum) pushouts between two departures in 10,000 slots | `make test` (`lone_flow_pushout`) |
+| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | broken, the worst pair 1.33 times the bound at the default size and 1.45 at the minimum (known issue) | `make test` (`fairness`) |
+| Flow-table reads and rewrites every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles, 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
 | Calendar search returns the earliest set bucket in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 cycles | `make formal` |
-| Line and branch coverage of the RTL | 99.1 % of lines, 98.2 % of branches, 36 of 38 cover points | `make coverage` |
-| Mutants (deliberate one-line faults on copies) | 4 of 30 rows run: 2 killed, 2 survived | `make mutants` |
+| Line and branch coverage of the RTL | 99.2 % of lines, 98.8 % of branches, 36 of 38 cover points | `make coverage` |
+| Mutants (deliberate one-line faults on copies) | MUTANTS | `make mutants` |
+| Exact schedule at the default build: 20 seeds of 150,000 to 200,000 packets, inverse weights from 1/256 to above 100,000, random MAC stalls, 10 seeds with three resets under traffic | 20 of 20 pass, 0 mismatches, on the RTL of an earlier release | `make long` |
 
-The regression and coverage figures were taken before the flow configuration
-got its APB copy. After that change, 26 runs of the regression were repeated
-on both builds (the flow-table, register, reset, configuration-change and
-previous-finish tests among them) and pass. The full list of 82 runs has not
-been run again.
+The `make long` list now runs every acceptance seed with 200,000 packets after
+three resets under traffic. It has not been run on the current RTL.
 
-| Enqueues and departures per cycle, 64-byte packets offered in every cycle, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (148.81 Mpps), 11,247 pushouts, both builds | `make test` (`rate_pushout`) |
-| Removals per slot, one flow of 64-byte packets above the full mark, MAC at 148.8 Mpps with short stalls | 1.0000, about 2,000 pushouts between two departures in 10,000 slots | `make test` (`lone_flow_pushout`) |
-| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | broken, up to 1.53 times the bound at the default size and 1.55 at the minimum (known issue) | `make test` (`fairness`) |
-The mutant figure comes from `scripts/mutants/run.py`, the script behind
-`make mutants`, run with three tests at once on the current table of 30 rows.
-That run was stopped before it finished, and the rows it did not reach are
-listed as known issues.
+### Timing
 
-The `make long` figure was taken before the reset of the multiplier's valid
-pipe was added. That change only affects the cycles after a reset of one or
-two cycles, which the long runs do not use.
+`make synth` of the full-size build has not finished (see the known issues).
+These are the unit runs of `make synth UNIT=...` on the current RTL at
+2,604 ps, slow corner. "Registers" is the worst slack of paths that start and
+end at registers of the unit. "Ports" is the worst slack of paths that end at
+the unit's outputs, which a unit run gives 20 % of the period from its inputs,
+so the full run must confirm them.
 
-Not measured yet: the departure rate of 64-byte packets with pushout active
-over 100,000 cycles, the fairness bound on every departure, and timing of the
-full-size build (`make synth` has not finished a run).
+| Unit | Cells | Registers (ps) | Ports (ps) |
+|---|---|---|---|
+SYNTH_ROWS
 
 ### Loss accuracy
 
@@ -148,7 +142,10 @@ the largest relative error of a flow's share of its class's pushouts against
 its share of the offered packets, over the flows with 200 pushouts or more.
 The requirement allows 5 %, 10 % and 5 %. At every load that was checked,
 `LOSS_WEIGHT` equalled the reference model's value and lay within 1.6e-5 of
-the formula computed in double precision from the meters read over APB.
+the formula computed in double precision from the meters read over APB. The
+grid was run on the RTL before the admission, loss-calibration and departure
+units were rebuilt for timing, and has not been run again since. The two
+points of the grid that `make test` runs pass or fail as the grid did.
 
 | Target | Mix | Delay classes | Ratio measured | Bound | Ratio check | Class spread, low / high | Worst flow share error | Loss weight loads checked | Run |
 |---|---|---|---|---|---|---|---|---|---|
@@ -203,13 +200,6 @@ their bound, which holds for the long run only, because the packets that are
 buffered when the window opens are counted when they leave but not as
 offered. The full grid took 89 minutes on two jobs of a
 shared 8-core machine, after 20 minutes of building.
-The rate and fairness figures were taken on the RTL before the visibility
-latency of newly backlogged flows (`VISIBLE_LATENCY`) was built, against the
-model with that constant set to 0.
-
-Not measured yet: the loss-ratio grid and timing of the full-size build
-(`make synth` has not finished a run).
-
 ## Known issues
 
 See `doc/known_issues.rst`.
