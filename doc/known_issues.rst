@@ -15,8 +15,8 @@ Design
   * ``sqm_head_window`` still applies a removal, its restamp, the inserts and
     the walker's fill as a sequence of updates to the whole entry array in
     one ``always_comb``. ``make synth UNIT=sqm_head_window`` reports
-    -2,211.8 ps on its worst path and -364.6 ps on its worst
-    register-to-register path, with 2,808 failing register endpoints.
+    -1,262.4 ps into its registers, -312.9 ps from register to register and
+    -2,270.0 ps into its outputs.
   * The walker serves the class with the fewest held entries through a
     serial chain in ``sqm_departure_fetch`` (-600.2 ps from its inputs in a
     unit run, +463.3 ps between its registers).
@@ -24,10 +24,11 @@ Design
     in the same slot, the new head's bucket is derived in the removal's
     cycle.
 
-  ``sqm_regs`` also fails by 273.1 ps on a path from ``i_pwdata`` to
-  ``o_prdata`` at the block's ports, and the unit runs of
-  ``sqm_virtual_time`` and ``sqm_admission`` fail on input-to-output paths
-  (-1,206.7 ps and -139.6 ps) that only the full run can confirm.
+  ``sqm_regs`` also fails by 210.3 ps on the path from ``i_paddr`` to
+  ``o_prdata``, which runs between the block's ports, and the unit runs of
+  ``sqm_virtual_time``, ``sqm_departure_apply`` and ``sqm_admission`` fail on
+  input-to-output paths (-423.2 ps, -444.9 ps and -184.0 ps) that only the
+  full run can confirm.
 * Within a bucket, flows leave in insertion order. This allows close to two
   bucket widths of unfairness where the requirement allows one (review R13).
   Two lists per bucket, chosen by the finish-time bit below the bucket index,
@@ -95,10 +96,31 @@ Verification
   specification allows to keep the old weight. A weight change, a class
   change and a disable while a descriptor of the flow waits in the input
   queue for more than eight slots have no test.
-* m018 (the initial value of the window's remaining-entry count) is not
-  expected to change the design, because that variable is written before
-  every read. Its eqy proof was stopped after 15 minutes without a verdict,
-  so the row stays open.
+* ``make coverage`` misses two cover points of the test plan, an insert
+  behind the window that the walker must fetch (``cp_search_missed_insert``)
+  and a calendar search racing a clear at the top level
+  (``cp_search_clear_race``, which the calendar unit test does reach). They
+  are listed in ``dv/coverage/known_shortfalls.txt``, which the target
+  reports but does not fail on.
+* Four mutants survive with neither a killing test nor a proof. They are
+  listed with their reasons in ``dv/mutants/known_survivors.txt``, which
+  ``make mutants`` reports without failing:
+
+  * m002 ties off the restart of a head window. A killing test needs a
+    restart while the window still holds entries or takes an insert in the
+    same slot.
+  * m005 ties the first-item test of the window's queue check to true. A
+    killing test needs an insert behind the bucket being listed but before
+    the first queued bucket.
+  * m018 changes the initial value of the window's remaining-entry count,
+    which is written before every read. Its eqy proof was stopped after 15
+    minutes without a verdict.
+  * m043 shifts ones instead of zeros into the divider's ratio register, which
+    the multiply never reads before the next load. The eqy proof fails on the
+    product partition, which needs an invariant between the step count and
+    the ratio bits.
+* The CI time on two cores has not been measured. The 8-core run used 141
+  minutes of CPU time, so two idle cores need at least about 75 minutes.
 * The conservation proof is bounded at 34 cycles, which reaches only the
   first packets that leave the block. k-induction does not converge. Full
   discards are not reached at that size, because the full mark lies below

@@ -83,7 +83,7 @@ the last line is the test summary. No run has been moved out of CI.
 
 | Command | Cores | Wall time |
 |---|---|---|
-| `time .ci/run` | 8 | CI_TIME |
+| `time .ci/run` | 8 | 27 minutes (1,612 s, 141 minutes of user CPU time) |
 | `time taskset -c 0,1 .ci/run` | 2 | not measured |
 
 The 8-core run was made on a clean clone with an empty `HOME` while
@@ -110,7 +110,7 @@ machine, on the RTL of this repository unless the line says otherwise.
 | Calendar search returns the earliest set bucket in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 cycles | `make formal` |
 | Line and branch coverage of the RTL | 99.2 % of lines, 98.8 % of branches, 36 of 38 cover points | `make coverage` |
-| Mutants (deliberate one-line faults on copies) | MUTANTS | `make mutants` |
+| Mutants (deliberate one-line faults on copies) | 30 rows: 23 killed, 2 proved equivalent by eqy (m012, m036), 4 open and listed (m002, m005, m018, m043), and m045, drawn to replace m031, which did not build, not yet run in this measurement | `make mutants` |
 | Exact schedule at the default build: 20 seeds of 150,000 to 200,000 packets, inverse weights from 1/256 to above 100,000, random MAC stalls, 10 seeds with three resets under traffic | 20 of 20 pass, 0 mismatches, on the RTL of an earlier release | `make long` |
 
 The `make long` list now runs every acceptance seed with 200,000 packets after
@@ -120,14 +120,23 @@ three resets under traffic. It has not been run on the current RTL.
 
 `make synth` of the full-size build has not finished (see the known issues).
 These are the unit runs of `make synth UNIT=...` on the current RTL at
-2,604 ps, slow corner. "Registers" is the worst slack of paths that start and
-end at registers of the unit. "Ports" is the worst slack of paths that end at
-the unit's outputs, which a unit run gives 20 % of the period from its inputs,
-so the full run must confirm them.
+2,604 ps, slow corner. A path from a unit input gets 20 % of the period in a
+unit run, so the paths into outputs, most of which start at inputs, must be
+confirmed by the full run. `sqm_calendar` and `sqm_departure` did not finish
+synthesis alone.
 
-| Unit | Cells | Registers (ps) | Ports (ps) |
-|---|---|---|---|
-SYNTH_ROWS
+| Unit | Cells | Into registers (ps) | Register to register (ps) | Into outputs (ps) |
+|---|---|---|---|---|
+| `sqm_edd` | 9,838 | +809.3 | +2,288.6 | +728.6 |
+| `sqm_admission` | 11,402 | +554.6 | +1,494.1 | -184.0 |
+| `sqm_loss_calib` | 24,003 | +546.9 | +1,488.9 | +18.4 |
+| `sqm_virtual_time` | 7,751 | +559.1 | +1,626.1 | -423.2 |
+| `sqm_head_window` | 59,267 | -1,262.4 | -312.9 | -2,270.0 |
+| `sqm_departure_fetch` | 4,810 | +463.3 | +1,431.6 | -600.2 |
+| `sqm_departure_apply` | 7,866 | +696.6 | +2,027.0 | -444.9 |
+| `sqm_queue_mem` | 3,854 and 13 RAMs | +1,085.9 | +1,870.4 | +278.0 |
+| `sqm_regs` | 13,728 | +771.0 | +1,761.5 | -210.3 |
+| `sqm_pushout` | 3,254 | +1,246.2 | +2,208.4 | +362.4 |
 
 ### Loss accuracy
 
