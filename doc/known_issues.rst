@@ -119,8 +119,8 @@ Verification
     the multiply never reads before the next load. The eqy proof fails on the
     product partition, which needs an invariant between the step count and
     the ratio bits.
-* The CI time on two cores has not been measured. The 8-core run used 141
-  minutes of CPU time, so two idle cores need at least about 75 minutes.
+* The CI time on two cores has not been measured. The 8-core run used 135
+  minutes of user CPU time, so two idle cores need at least about 70 minutes.
 * The conservation proof is bounded at 34 cycles, which reaches only the
   first packets that leave the block. k-induction does not converge. Full
   discards are not reached at that size, because the full mark lies below

@@ -83,14 +83,15 @@ the last line is the test summary. No run has been moved out of CI.
 
 | Command | Cores | Wall time |
 |---|---|---|
-| `time .ci/run` | 8 | 27 minutes (1,612 s, 141 minutes of user CPU time) |
+| `time .ci/run` | 8 | 26 minutes (1,545 s, 135 minutes of user CPU time), every target passing |
 | `time taskset -c 0,1 .ci/run` | 2 | not measured |
 
-The 8-core run was made on a clean clone with an empty `HOME` while
-unit synthesis runs shared the machine. Its `make test` took 22 minutes, of
-which the two Verilator builds with coverage take about ten, because the
-testbench's test dispatch compiles as one large C++ function. A run on two
-cores has not been measured.
+The 8-core run was made on a clean clone with an empty `HOME`, with one
+mutant run sharing the machine for its first ten minutes. Its `make test`
+took 17 minutes, of which the two Verilator builds with coverage take about
+ten, because the testbench's test dispatch compiles as one large C++
+function. `make mutants` is the last target to finish. A run on two cores
+has not been measured.
 
 ## Measured results
 
