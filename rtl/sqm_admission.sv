@@ -131,14 +131,10 @@ module sqm_admission
   logic      [NUM_CLASSES-1:0] removal_onehot;
   occ_t                        occupancy_slot;
   occ_t                        high_slot;
-  cells_t                      removal_cells;
 
   // Apply
-  cells_t                      removal_cells_r;
   occ_t                        occupancy_slot_r;
   occ_t                        high_slot_r;
-  occ_t                        occupancy_nxt;
-  occ_t                        high_nxt;
   cells_t                      next_cells;
   occ_t                        next_high_cells;
 
@@ -342,7 +338,6 @@ module sqm_admission
     occ_t high_less;
     occupancy_slot = '0;
     high_slot      = '0;
-    removal_cells  = '0;
     if (removal_onehot == '0) begin
       occupancy_slot = o_admit ? occupancy_cand_r : occupancy_r;
       high_slot      = o_admit ? high_cand_r : high_r;
@@ -357,7 +352,6 @@ module sqm_admission
       end
       occupancy_slot = occupancy_slot | (removal_onehot[c] ? occupancy_less : '0);
       high_slot      = high_slot | (removal_onehot[c] ? high_less : '0);
-      removal_cells  = removal_cells | (removal_onehot[c] ? i_head_cells[c] : '0);
     end
   end
 
@@ -365,12 +359,9 @@ module sqm_admission
     if (phase_a) begin
       occupancy_slot_r <= occupancy_slot;
       high_slot_r      <= high_slot;
-      removal_cells_r  <= removal_cells;
     end
   end
 
-  assign occupancy_nxt = occupancy_slot_r;
-  assign high_nxt = high_slot_r;
 
   // Prepare the compares of the next decision with the next candidate
   assign next_cells = queue_head.cells;
@@ -388,8 +379,8 @@ module sqm_admission
       excess_small_r   <= 1'b1;
       excess_r         <= cells_t'(-CELL_LIMIT);
     end else if (phase_b) begin
-      occupancy_r <= occupancy_nxt;
-      high_r <= high_nxt;
+      occupancy_r <= occupancy_slot_r;
+      high_r <= high_slot_r;
       occupancy_cand_r <= occupancy_slot_r + occ_t'(next_cells);
       high_cand_r <= high_slot_r + next_high_cells;
       full_r <= (occupancy_slot_r > FULL_MARK);
@@ -406,11 +397,19 @@ module sqm_admission
 
 `ifndef SYNTHESIS
 
-  logic removal_r;
+  logic   removal_r;
+  cells_t removal_cells_r;
 
+  // Record the removal and the cells of the head that it takes
   always_ff @(posedge i_clk) begin
     if (phase_a) begin
-      removal_r <= (removal_onehot != '0);
+      removal_r       <= (removal_onehot != '0);
+      removal_cells_r <= '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (removal_onehot[c]) begin
+          removal_cells_r <= i_head_cells[c];
+        end
+      end
     end
   end
 
