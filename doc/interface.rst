@@ -342,8 +342,34 @@ is buffered from its admission until its removal.
 
 The due time of a packet is the cycle counter in the cycle of its enqueue
 transfer plus the delay bound of its class in force in that cycle, modulo
-2^32. The flow table entry that checks and stamps a descriptor is the one in
-force in the cycle of its transfer.
+2^32. The flow-table entry that checks a descriptor, gives its class and
+gives the inverse weight of its product ``L * w`` is the entry in force for
+its transfer cycle (see Flow-table writes).
+
+Flow-table writes
+~~~~~~~~~~~~~~~~~
+
+A flow-table access completes in the second cycle of a slot. A write that
+completes in cycle ``w = S(j) + 1`` takes effect between slots j - 1 and j:
+
+* It is checked against the state after slot j - 1. A class change or a
+  disable (see Registers) is refused when the flow then holds packets, or when
+  a descriptor of the flow that was transferred in cycle ``S(j) - 2`` or
+  earlier has not yet left the input queue by step 2 of slot j - 1. A
+  descriptor leaves the input queue when it is admitted or discarded as
+  invalid.
+* An accepted write is in force for every descriptor transferred in cycle
+  ``S(j) - 1`` or later. A descriptor transferred in cycle ``S(j) - 2`` or
+  earlier keeps the entry in force for its own transfer cycle, so it can be
+  admitted with the old inverse weight, or discarded as ``DISABLED_FLOW`` after
+  its flow was enabled. Its class is never changed under it, because such a
+  write is refused.
+* The entry in force for a transfer in cycle t is therefore the one left by
+  the accepted writes that complete in cycle ``t + 2`` or earlier.
+
+The product of a packet is fixed when its descriptor is checked. A weight
+write changes the stamps of packets transferred after it takes effect, and
+never the products of packets that are buffered or waiting.
 
 Scheduling
 ----------
@@ -384,10 +410,9 @@ finish time F:
 
 A flow-table write that enables a disabled flow or changes the class of a
 flow clears its ``Pv``. A write that leaves an enabled flow enabled in its
-class keeps ``Pv``. The product ``L * w`` of a packet uses the inverse weight in force in
-the cycle of the packet's enqueue transfer when the flow's weight has not
-been written since (see Requests that meet for a weight written while packets
-wait).
+class keeps ``Pv``. The product ``L * w`` of a packet uses the inverse
+weight of the flow-table entry in force for its transfer cycle (see
+Flow-table writes).
 
 Visible flows
 ~~~~~~~~~~~~~
@@ -399,9 +424,9 @@ takes part in the next slot. Only visible flows can be class heads. A class
 has a head when it has a visible flow. A flow that is not yet visible still
 counts as packets of its class, so the class does not restart under it
 (step 5 of a removal), and its stamp is the one computed in the slot that made
-it backlogged. It is appended to its bucket's list in that slot too, so it
-takes its place in the calendar order ahead of flows appended later, and is
-only skipped as a head until it is visible.
+it backlogged. It is appended to the list of its bucket and half in that slot
+too, so it takes its place in the calendar order ahead of flows appended
+later, and is only skipped as a head until it is visible.
 
 Calendar order
 ~~~~~~~~~~~~~~
@@ -411,12 +436,16 @@ lies in::
 
    bucket(F) = (F >> K[c]) mod B
    zone(F)   = (F >> (K[c] + b)) mod 2
+   half(F)   = (F >> (K[c] - 1)) mod 2   if K[c] >= 1
+               0                         if K[c] = 0
 
-A stamped flow is appended at the tail of the first-in, first-out list of its
-bucket. The head of a class is the first visible flow in this order: buckets of zone
-``Z[c]`` by rising bucket number, then buckets of the other zone by rising
-bucket number, and within a bucket the order of insertion. The head packet of
-a class is the head packet of that flow.
+Each bucket holds two first-in, first-out lists of flows, the lower half
+(``half(F) = 0``) and the upper half. A stamped flow is appended at the tail
+of the list of its bucket and half. The head of a class is the first visible
+flow in this order: buckets of zone ``Z[c]`` by rising bucket number, then
+buckets of the other zone by rising bucket number, within a bucket the lower
+half before the upper half, and within a half the order of insertion. The
+head packet of a class is the head packet of that flow.
 
 Earliest due date
 ~~~~~~~~~~~~~~~~~
@@ -532,7 +561,8 @@ A refused write returns ``o_pslverr``, changes nothing and sets the sticky
   ``NUM_CLASSES``, whose inverse weight is zero, or whose largest step
   ``9216 * w`` is above ``B * 2^K[class]``;
 * a flow-table write that changes the class of a flow or disables it while
-  the flow holds packets;
+  the flow holds packets or has a descriptor waiting in the input queue (see
+  Flow-table writes for the cycles);
 * a bucket shift write above 31, or for a class that holds packets, or one
   that lowers the bucket shift of a class that has an enabled flow (raising
   it is always safe, because it only widens the zone);
@@ -692,24 +722,25 @@ Requests that meet
      - Two removals in order. The second takes the next head.
    * - Invalid descriptor and pushout competing for the last discard credit
      - The invalid descriptor of step 2 takes it, and step 3 has none.
-   * - Several flows in one bucket
-     - Served in insertion order, including flows inserted after the bucket's
+   * - Several flows in one half of a bucket
+     - Served in insertion order, including flows inserted after the half's
        first flow was served.
-   * - A restamp and an admission landing in one bucket in one slot
+   * - A restamp and an admission landing in one half of a bucket in one slot
      - The restamp (step 1) is appended first.
    * - Cycle counter write and an enqueue transfer in one cycle
      - The descriptor takes the counter value before the write.
-   * - Configuration write and an enqueue transfer of an affected flow or
-       class within 8 cycles of each other
+   * - Delay bound or bucket shift write and an enqueue transfer of an
+       affected class within 8 cycles of each other
      - Free. Either the old or the new value is used.
+   * - Flow-table write and an enqueue transfer of the flow
+     - Exact, as Flow-table writes gives. A transfer in cycle ``w - 2`` or
+       later, where the write completes in cycle w, uses the new entry.
    * - Weight write to a flow that has packets buffered or waiting
-     - Packets transferred at least 16 cycles after the write completes use
-       the new weight. For packets transferred earlier the weight used is
-       free (old or new).
-   * - Class change of a flow that has a descriptor in the input queue
-     - Free. The waiting descriptor can be admitted into either class, so
-       software must let the flow's descriptors drain before it changes the
-       class.
+     - Buffered and waiting packets keep the products computed with the old
+       weight. Packets transferred from cycle ``w - 2`` on use the new weight.
+   * - Class change or disable of a flow that has a descriptor in the input
+       queue
+     - Refused with ``o_pslverr``, as for a flow that holds packets.
    * - Delay bound write while the class holds packets
      - Applies to packets transferred after the write. Stored due times are
        kept.
