@@ -42,8 +42,10 @@ module sqm_admission
     output logic      [NUM_CLASSES-1:0] o_eligible,
     input  logic                        i_removed_valid,
     input  cells_t                      i_removed_cells,
-    output logic      [        OCC_W:0] o_occupancy,
-    output logic      [        OCC_W:0] o_high_cells
+    input  logic      [ FLOW_IDX_W-1:0] i_access_flow,
+    output logic                        o_access_waiting,
+    output logic      [        OCC_W:0] o_occupancy_nxt,
+    output logic      [        OCC_W:0] o_high_cells_nxt
 );
 
   localparam int unsigned COUNT_W = $clog2(IN_DEPTH + 1);
@@ -53,6 +55,8 @@ module sqm_admission
   localparam logic [OCC_SUM_W-1:0] EXCESS_LIMIT = OCC_SUM_W'(NUM_CELLS + 2 ** CELLS_W);
   localparam logic [OCC_SUM_W-1:0] FULL_MARK = OCC_SUM_W'(NUM_CELLS - FULL_MARGIN);
   localparam int unsigned CAND_W = $bits(adm_cand_t);
+  localparam int unsigned ENTRY_W = $clog2(IN_DEPTH);
+  localparam logic [ENTRY_W-1:0] LAST_ENTRY = ENTRY_W'(IN_DEPTH - 1);
 
   typedef logic [OCC_SUM_W-1:0] occ_t;
 
@@ -107,6 +111,13 @@ module sqm_admission
   logic      [    COUNT_W-1:0] queue_count;
 
   adm_cand_t                   cand_r;
+
+  // Flow IDs of the queued descriptors
+  logic      [   IN_DEPTH-1:0] queued_valid_r;
+  flow_id_t                    queued_flow_r      [IN_DEPTH];
+  logic      [    ENTRY_W-1:0] queued_push_r;
+  logic      [    ENTRY_W-1:0] queued_pop_r;
+  flow_id_t                    access_flow;
 
   // Buffer counters and the compares prepared for the next decision
   occ_t                        occupancy_r;
@@ -281,6 +292,59 @@ module sqm_admission
       .o_count    (queue_count)
   );
 
+  // Shadow the flow ID of every queued descriptor in a register of its own
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_push_r <= '0;
+      queued_pop_r  <= '0;
+    end else begin
+      if (product_valid) begin
+        queued_push_r <= (queued_push_r == LAST_ENTRY) ? '0 : queued_push_r + 1'b1;
+      end
+      if (queue_pop) begin
+        queued_pop_r <= (queued_pop_r == LAST_ENTRY) ? '0 : queued_pop_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_valid_r <= '0;
+    end else begin
+      for (int e = 0; e < IN_DEPTH; e++) begin
+        if (product_valid && (queued_push_r == ENTRY_W'(e))) begin
+          queued_valid_r[e] <= 1'b1;
+        end else if (queue_pop && (queued_pop_r == ENTRY_W'(e))) begin
+          queued_valid_r[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < IN_DEPTH; e++) begin
+      if (product_valid && (queued_push_r == ENTRY_W'(e))) begin
+        queued_flow_r[e] <= dated_r.flow;
+      end
+    end
+  end
+
+  // Find a waiting descriptor of the flow that a flow-table write checks
+  // A transfer of the cycle before a phase A is still in the arrival register,
+  // which is left out, because the write is in force for that descriptor.
+  assign access_flow = flow_id_t'(i_access_flow);
+
+  always_comb begin
+    o_access_waiting = (lookup_valid_r && (lookup_r.flow == access_flow)) ||
+        (checked_valid_r && (checked_r.flow == access_flow)) ||
+        (product_valid && (dated_r.flow == access_flow));
+    for (int e = 0; e < IN_DEPTH; e++) begin
+      if (queued_valid_r[e] && (queued_flow_r[e] == access_flow)) begin
+        o_access_waiting = 1'b1;
+      end
+    end
+  end
+
   // Present the oldest descriptor for the next phase A
   // The pipeline from transfer to queue takes exactly ENQ_LATENCY cycles up
   // to the first eligible slot, so every queued descriptor is eligible.
@@ -392,8 +456,18 @@ module sqm_admission
     end
   end
 
-  assign o_occupancy  = occupancy_r[OCC_W:0];
-  assign o_high_cells = high_r[OCC_W:0];
+  // Give the counters of the next cycle to the register reads
+  always_comb begin
+    o_occupancy_nxt  = occupancy_r[OCC_W:0];
+    o_high_cells_nxt = high_r[OCC_W:0];
+    if (!i_rst_n) begin
+      o_occupancy_nxt  = '0;
+      o_high_cells_nxt = '0;
+    end else if (phase_b) begin
+      o_occupancy_nxt  = occupancy_slot_r[OCC_W:0];
+      o_high_cells_nxt = high_slot_r[OCC_W:0];
+    end
+  end
 
 `ifndef SYNTHESIS
 
@@ -412,6 +486,17 @@ module sqm_admission
       end
     end
   end
+
+  // Check the counters of the next cycle
+  property p_next_counters;
+    @(posedge i_clk) disable iff (!i_rst_n) (occupancy_r[OCC_W:0] == $past(
+        o_occupancy_nxt
+    )) && (high_r[OCC_W:0] == $past(
+        o_high_cells_nxt
+    ));
+  endproperty
+  a_next_counters :
+  assert property (p_next_counters);
 
   // Check the transfer spacing
   property p_transfer_spacing;
@@ -447,6 +532,24 @@ module sqm_admission
   endproperty
   a_single_arrival :
   assert property (p_single_arrival);
+
+  // Check the flow shadow holds exactly the queued descriptors
+  property p_queued_shadow;
+    @(posedge i_clk) disable iff (!i_rst_n) ($countones(
+        queued_valid_r
+    ) == 32'(queue_count)) && (queue_empty || (queued_flow_r[queued_pop_r] == queue_head.flow));
+  endproperty
+  a_queued_shadow :
+  assert property (p_queued_shadow);
+
+  // Check the arrival register holds no transfer older than the last cycle in phase A
+  property p_arrival_fresh;
+    @(posedge i_clk) disable iff (!i_rst_n) (phase_a && arrival_valid_r) |-> $past(
+        transfer
+    );
+  endproperty
+  a_arrival_fresh :
+  assert property (p_arrival_fresh);
 
   // Check the buffer counters stay in range
   property p_occupancy_range;

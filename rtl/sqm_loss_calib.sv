@@ -23,7 +23,11 @@ module sqm_loss_calib
     output logic      [      CNT_W-1:0] o_cnt,
     output logic      [       LW_W-1:0] o_lw,
     output logic      [    METER_W-1:0] o_meter            [NUM_CLASSES],
-    output logic      [  DEFICIT_W-1:0] o_deficit          [NUM_CLASSES]
+    output logic      [  DEFICIT_W-1:0] o_deficit          [NUM_CLASSES],
+    output logic      [      CNT_W-1:0] o_cnt_nxt,
+    output logic      [       LW_W-1:0] o_lw_nxt,
+    output logic      [    METER_W-1:0] o_meter_nxt        [NUM_CLASSES],
+    output logic      [  DEFICIT_W-1:0] o_deficit_nxt      [NUM_CLASSES]
 );
 
   localparam int unsigned SLOT_W = $clog2(INTERVAL_SLOTS);
@@ -156,7 +160,9 @@ module sqm_loss_calib
       .i_fallback    (fallback),
       .o_want_low    (want_low),
       .o_cnt         (o_cnt),
-      .o_lw          (o_lw)
+      .o_lw          (o_lw),
+      .o_cnt_nxt     (o_cnt_nxt),
+      .o_lw_nxt      (o_lw_nxt)
   );
 
   // Rank the raised deficits of each priority pairwise, ties to the lower class
@@ -263,7 +269,58 @@ module sqm_loss_calib
   assign o_meter   = meter;
   assign o_deficit = deficit_r;
 
+  // Give the values of the next cycle to the register reads
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      o_meter_nxt[c]   = meter_nxt[c];
+      o_deficit_nxt[c] = deficit_r[c];
+      if (!i_rst_n) begin
+        o_meter_nxt[c]   = '0;
+        o_deficit_nxt[c] = '0;
+      end else if (phase_b) begin
+        o_deficit_nxt[c] = deficit_nxt[c];
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
+
+  // Check the values of the next cycle
+  property p_next_values;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_cnt == $past(
+        o_cnt_nxt
+    )) && (o_lw == $past(
+        o_lw_nxt
+    ));
+  endproperty
+  a_next_values :
+  assert property (p_next_values);
+
+  deficit_t               deficit_nxt_r [NUM_CLASSES];
+  logic     [METER_W-1:0] meter_nxt_r   [NUM_CLASSES];
+  logic                   classes_match;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      deficit_nxt_r[c] <= o_deficit_nxt[c];
+      meter_nxt_r[c]   <= o_meter_nxt[c];
+    end
+  end
+
+  always_comb begin
+    classes_match = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if ((o_meter[c] != meter_nxt_r[c]) || (o_deficit[c] != deficit_nxt_r[c])) begin
+        classes_match = 1'b0;
+      end
+    end
+  end
+
+  property p_next_classes;
+    @(posedge i_clk) disable iff (!i_rst_n) classes_match;
+  endproperty
+  a_next_classes :
+  assert property (p_next_classes);
 
   // Check a victim exists for every discard
   property p_victim_found;

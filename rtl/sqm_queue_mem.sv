@@ -17,6 +17,7 @@ module sqm_queue_mem
     /* verilator lint_off UNUSEDSIGNAL */
 
     output logic o_init_done,
+    output logic o_init_done_nxt,
     output logic o_slot_phase,
 
     // Admission lookup
@@ -33,6 +34,10 @@ module sqm_queue_mem
     output logic                       o_flow_rsp_valid,
     output logic                       o_flow_rsp_refused,
     output flow_cfg_t                  o_flow_rsp_cfg,
+
+    // Descriptors of the accessed flow still in the input queue
+    output logic [FLOW_IDX_W-1:0] o_access_flow,
+    input  logic                  i_access_waiting,
 
     // New weight of a flow, for the entries that hold it
     output logic     o_weight_valid,
@@ -154,6 +159,8 @@ module sqm_queue_mem
   flow_addr_t                access_flow_r;
   flow_cfg_t                 access_cfg_r;
   flow_cfg_t                 access_old_cfg;
+  logic                      access_forward;
+  logic                      access_holds;
   logic                      access_busy;
   logic                      refused;
   logic                      clear_needed;
@@ -217,6 +224,7 @@ module sqm_queue_mem
   end
 
   assign o_init_done = init_done_r;
+  assign o_init_done_nxt = i_rst_n && (init_done_r || (sweep_r == LAST_SWEEP));
   assign o_slot_phase = phase_r;
   assign phase_a = init_done_r && !phase_r;
   assign phase_b = init_done_r && phase_r;
@@ -246,14 +254,21 @@ module sqm_queue_mem
     end
   end
 
-  // Refuse a disable or class change of a busy flow
-  assign access_busy = state_rd_data.busy;
+  // Take the flow state after the last slot
+  // The phase-B read saw that slot's admission, and the removal that empties a
+  // flow writes it in this phase A, so that write is merged here.
+  assign access_forward = i_state_wr_en && (FLOW_IDX_W'(i_state_wr_flow) == access_flow_r);
+  assign access_holds = access_forward ? i_state_wr_data.busy : state_rd_data.busy;
+
+  // Refuse a disable or class change of a flow with packets or waiting descriptors
+  assign o_access_flow = access_flow_r;
+  assign access_busy = access_holds || i_access_waiting;
   assign refused = access_write_r && access_busy &&
       (!access_cfg_r.enable || (access_cfg_r.class_id != access_old_cfg.class_id));
 
   // Drop the previous finish of an idle flow that is enabled or changes class
-  // A busy flow needs no clear, because its last removal sets it again.
-  assign clear_needed = access_write_r && !access_busy &&
+  // A flow with packets needs no clear, because its last removal sets it again.
+  assign clear_needed = access_write_r && !access_holds &&
       ((access_cfg_r.enable && !access_old_cfg.enable) ||
        (access_cfg_r.class_id != access_old_cfg.class_id));
 
@@ -527,6 +542,15 @@ module sqm_queue_mem
 
 `ifndef SYNTHESIS
 
+  // Check the end of the sweep is announced a cycle ahead
+  property p_init_done_nxt;
+    @(posedge i_clk) disable iff (!i_rst_n) init_done_r == $past(
+        o_init_done_nxt
+    );
+  endproperty
+  a_init_done_nxt :
+  assert property (p_init_done_nxt);
+
   // Check the core leaves the tables alone during the sweep
   property p_quiet_sweep;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -571,6 +595,14 @@ module sqm_queue_mem
   endproperty
   a_access_phase :
   assert property (p_access_phase);
+
+  // Check the only state write of the check cycle is a removal's idle write
+  property p_access_forward;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (access_check && i_state_wr_en) |-> !i_state_wr_data.busy;
+  endproperty
+  a_access_forward :
+  assert property (p_access_forward);
 
   // Check a phase B state write is of the flow read in the phase A before
   property p_state_write_follows_read;

@@ -29,6 +29,7 @@ module sqm_regs
     output logic                           o_pready,
     output logic                           o_pslverr,
     input  logic                           i_init_done,
+    input  logic                           i_init_done_nxt,
     input  logic                           i_slot_phase,
     output logic                           o_enable,
     output logic         [        OCC_W:0] o_threshold,
@@ -44,12 +45,12 @@ module sqm_regs
     input  logic                           i_flow_rsp_valid,
     input  logic                           i_flow_rsp_refused,
     input  flow_cfg_t                      i_flow_rsp_cfg,
-    input  logic         [        OCC_W:0] i_occupancy,
-    input  logic         [        OCC_W:0] i_high_cells,
-    input  logic         [      CNT_W-1:0] i_cnt,
-    input  logic         [       LW_W-1:0] i_lw,
-    input  logic         [    METER_W-1:0] i_meter           [NUM_CLASSES],
-    input  logic         [  DEFICIT_W-1:0] i_deficit         [NUM_CLASSES],
+    input  logic         [        OCC_W:0] i_occupancy_nxt,
+    input  logic         [        OCC_W:0] i_high_cells_nxt,
+    input  logic         [      CNT_W-1:0] i_cnt_nxt,
+    input  logic         [       LW_W-1:0] i_lw_nxt,
+    input  logic         [    METER_W-1:0] i_meter_nxt       [NUM_CLASSES],
+    input  logic         [  DEFICIT_W-1:0] i_deficit_nxt     [NUM_CLASSES],
     input  logic         [NUM_CLASSES-1:0] i_class_nonempty,
     input  slot_events_t                   i_events
 );
@@ -111,10 +112,21 @@ module sqm_regs
   count_kind_e                  counter_kind;
   logic                         class_mapped;
 
+  logic                         setup;
+  logic                         reg_phase_r;
+  class_id_t                    class_index_r;
+  logic                         refused_r;
+  logic                         shift_check_r;
+  logic        [APB_DATA_W-1:0] read_base;
+  logic                         read_step;
+  logic        [APB_DATA_W-1:0] read_reset;
   logic        [APB_DATA_W-1:0] read_data;
+  logic        [APB_DATA_W-1:0] read_data_r;
   logic                         reg_access;
   logic                         reg_mapped;
   logic                         reg_write;
+  logic                         refused_setup;
+  logic                         shift_check;
   logic                         reg_refused;
 
   logic                         enable_r;
@@ -127,7 +139,9 @@ module sqm_regs
   shift_t                       shift_r             [NUM_CLASSES];
   logic        [ ENABLED_W-1:0] enabled_r           [NUM_CLASSES];
   logic        [ COUNTER_W-1:0] counter_r           [NUM_CLASSES] [COUNTER_KINDS];
+  logic                         counter_step        [NUM_CLASSES] [COUNTER_KINDS];
   logic        [ COUNTER_W-1:0] unknown_r;
+  logic                         unknown_step;
 
   flow_cfg_t                    write_cfg;
   shift_t                       write_shift;
@@ -149,6 +163,7 @@ module sqm_regs
   logic                         flow_complete;
   logic                         flow_update;
 
+  assign setup        = i_psel && !i_penable;
   assign access       = i_psel && i_penable;
   assign slot_end     = i_init_done && i_slot_phase;
   assign word         = i_paddr[APB_ADDR_W-1:2];
@@ -178,45 +193,90 @@ module sqm_regs
     class_mapped = (32'(class_index) < NUM_CLASSES);
   end
 
-  // Select the read data
+  // Select the read data of the next cycle
+  // A register read completes in the cycle after its setup phase. No APB
+  // write completes in a setup cycle, so only the counters, the cycle counter
+  // and reset change the registers of this unit in between, and the units
+  // outside give their values of the next cycle.
   always_comb begin
-    read_data = '0;
+    read_base = '0;
+    read_step = 1'b0;
     if (sel_fixed) begin
       case (word)
-        WORD_W'(ADDR_ID >> 2): read_data = BLOCK_ID;
-        WORD_W'(ADDR_CTRL >> 2): read_data = 32'(enable_r);
-        WORD_W'(ADDR_STATUS >> 2): read_data = {30'b0, error_r, i_init_done};
-        WORD_W'(ADDR_PARAMS >> 2): read_data = PARAMS_VALUE;
-        WORD_W'(ADDR_THRESHOLD >> 2): read_data = 32'(threshold_r);
-        WORD_W'(ADDR_TARGET_RATIO >> 2): read_data = 32'(ratio_r);
-        WORD_W'(ADDR_CYCLE >> 2): read_data = cycle_r;
-        WORD_W'(ADDR_OCCUPANCY >> 2): read_data = 32'(i_occupancy);
-        WORD_W'(ADDR_HIGH_CELLS >> 2): read_data = 32'(i_high_cells);
-        WORD_W'(ADDR_DISCARD_COUNT >> 2): read_data = i_cnt;
-        WORD_W'(ADDR_LOSS_WEIGHT >> 2): read_data = i_lw;
-        default: read_data = '0;
+        WORD_W'(ADDR_ID >> 2): read_base = BLOCK_ID;
+        WORD_W'(ADDR_CTRL >> 2): read_base = 32'(enable_r);
+        WORD_W'(ADDR_STATUS >> 2): read_base = {30'b0, error_r, i_init_done_nxt};
+        WORD_W'(ADDR_PARAMS >> 2): read_base = PARAMS_VALUE;
+        WORD_W'(ADDR_THRESHOLD >> 2): read_base = 32'(threshold_r);
+        WORD_W'(ADDR_TARGET_RATIO >> 2): read_base = 32'(ratio_r);
+        WORD_W'(ADDR_CYCLE >> 2): begin
+          read_base = cycle_r;
+          read_step = 1'b1;
+        end
+        WORD_W'(ADDR_OCCUPANCY >> 2): read_base = 32'(i_occupancy_nxt);
+        WORD_W'(ADDR_HIGH_CELLS >> 2): read_base = 32'(i_high_cells_nxt);
+        WORD_W'(ADDR_DISCARD_COUNT >> 2): read_base = i_cnt_nxt;
+        WORD_W'(ADDR_LOSS_WEIGHT >> 2): read_base = i_lw_nxt;
+        default: read_base = '0;
       endcase
     end else if (sel_unknown) begin
-      read_data = unknown_r;
+      read_base = unknown_r;
+      read_step = unknown_step;
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (class_index == class_id_t'(c)) begin
         if (sel_meter) begin
-          read_data = 32'(i_meter[c]);
+          read_base = 32'(i_meter_nxt[c]);
         end
         if (sel_deficit) begin
-          read_data = 32'(signed'(i_deficit[c]));
+          read_base = 32'(signed'(i_deficit_nxt[c]));
         end
         if (sel_bound) begin
-          read_data = 32'(bound_r[c]);
+          read_base = 32'(bound_r[c]);
         end
         if (sel_shift) begin
-          read_data = 32'(shift_r[c]);
+          read_base = 32'(shift_r[c]);
         end
         if (sel_counter) begin
-          read_data = counter_r[c][counter_kind];
+          read_base = counter_r[c][counter_kind];
+          read_step = counter_step[c][counter_kind];
         end
       end
+    end
+  end
+
+  // Read the reset values during reset
+  always_comb begin
+    read_reset = '0;
+    if (sel_fixed) begin
+      case (word)
+        WORD_W'(ADDR_ID >> 2): read_reset = BLOCK_ID;
+        WORD_W'(ADDR_PARAMS >> 2): read_reset = PARAMS_VALUE;
+        WORD_W'(ADDR_THRESHOLD >> 2): read_reset = 32'(THRESHOLD_RESET);
+        WORD_W'(ADDR_TARGET_RATIO >> 2): read_reset = 32'(RATIO_RESET);
+        WORD_W'(ADDR_LOSS_WEIGHT >> 2): read_reset = LW_ONE;
+        default: read_reset = '0;
+      endcase
+    end else if (sel_shift) begin
+      read_reset = 32'(SHIFT_RESET);
+    end
+  end
+
+  assign read_data = !i_rst_n ? read_reset : read_base + 32'(read_step);
+
+  // Capture a register access in its setup phase
+  // The setup phase is captured in reset too, because an access phase may
+  // begin in the first cycle after reset and must complete there.
+  always_ff @(posedge i_clk) begin
+    reg_phase_r <= setup && !sel_flow;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      read_data_r   <= i_pwrite ? '0 : read_data;
+      class_index_r <= class_index;
+      refused_r     <= refused_setup;
+      shift_check_r <= shift_check;
     end
   end
 
@@ -242,43 +302,53 @@ module sqm_regs
     flow_static_refused = flow_write_r && (!flow_strobes_r || !flow_static_ok);
   end
 
-  // Serve register accesses in their first access cycle
-  assign reg_access = access && !sel_flow;
-  assign reg_write = reg_access && i_pwrite;
-  assign reg_mapped = sel_fixed || sel_unknown ||
-      ((sel_meter || sel_deficit || sel_bound || sel_shift || sel_counter) && class_mapped);
-
+  // Check a register access in its setup phase
+  // Only the test for packets of the class of a bucket shift write waits for
+  // the access phase, because the class can empty or fill in between.
   always_comb begin
-    reg_refused = 1'b0;
-    if (reg_access && !i_pwrite) begin
-      reg_refused = !reg_mapped;
-    end
-    if (reg_write) begin
+    refused_setup = 1'b0;
+    shift_check   = 1'b0;
+    if (!i_pwrite) begin
+      refused_setup = !reg_mapped;
+    end else begin
       if (!strobes_full) begin
-        reg_refused = 1'b1;
+        refused_setup = 1'b1;
       end else if (sel_bound && class_mapped) begin
-        reg_refused = (wdata[31:BOUND_W] != '0);
+        refused_setup = (wdata[31:BOUND_W] != '0);
       end else if (sel_shift && class_mapped) begin
-        reg_refused = (wdata[31:SHIFT_W] != '0);
+        refused_setup = (wdata[31:SHIFT_W] != '0);
+        shift_check   = 1'b1;
         for (int c = 0; c < NUM_CLASSES; c++) begin
           if (class_index == class_id_t'(c)) begin
-            if (i_class_nonempty[c]) begin
-              reg_refused = 1'b1;
-            end
             if ((enabled_r[c] != '0) && (shift_t'(wdata[SHIFT_W-1:0]) < shift_r[c])) begin
-              reg_refused = 1'b1;
+              refused_setup = 1'b1;
             end
           end
         end
       end else if (sel_fixed) begin
-        reg_refused = !(word inside {WORD_W'(ADDR_CTRL >> 2), WORD_W'(ADDR_STATUS >> 2),
-                                     WORD_W'(ADDR_THRESHOLD >> 2), WORD_W'(ADDR_TARGET_RATIO >> 2),
-                                     WORD_W'(ADDR_CYCLE >> 2)});
+        refused_setup = !(word inside {WORD_W'(ADDR_CTRL >> 2), WORD_W'(ADDR_STATUS >> 2),
+                                       WORD_W'(ADDR_THRESHOLD >> 2), WORD_W'(ADDR_TARGET_RATIO >> 2),
+                                       WORD_W'(ADDR_CYCLE >> 2)});
       end else begin
+        refused_setup = 1'b1;
+      end
+    end
+  end
+
+  // Serve register accesses in their first access cycle
+  always_comb begin
+    reg_refused = refused_r;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (shift_check_r && (class_index_r == class_id_t'(c)) && i_class_nonempty[c]) begin
         reg_refused = 1'b1;
       end
     end
   end
+
+  assign reg_access = access && reg_phase_r;
+  assign reg_write = reg_access && i_pwrite;
+  assign reg_mapped = sel_fixed || sel_unknown ||
+      ((sel_meter || sel_deficit || sel_bound || sel_shift || sel_counter) && class_mapped);
 
   // Apply accepted register writes
   always_ff @(posedge i_clk) begin
@@ -409,6 +479,35 @@ module sqm_regs
     end
   end
 
+  // Flag the counters that the slot end steps
+  always_comb begin
+    unknown_step = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int k = 0; k < COUNTER_KINDS; k++) begin
+        counter_step[c][k] = 1'b0;
+      end
+    end
+    if (slot_end) begin
+      if (i_events.invalid && (i_events.invalid_reason == REASON_UNKNOWN_FLOW)) begin
+        unknown_step = 1'b1;
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        counter_step[c][COUNT_ADMITTED] = i_events.admit &&
+            (i_events.admit_class == class_id_t'(c));
+        counter_step[c][COUNT_TRANSMITTED] = i_events.depart &&
+            (i_events.depart_class == class_id_t'(c));
+        counter_step[c][COUNT_PUSHED_OUT] = i_events.pushout &&
+            (i_events.pushout_class == class_id_t'(c));
+        counter_step[c][COUNT_DISCARD_DISABLED] = i_events.invalid &&
+            (i_events.invalid_class == class_id_t'(c)) &&
+            (i_events.invalid_reason == REASON_DISABLED_FLOW);
+        counter_step[c][COUNT_DISCARD_LENGTH] = i_events.invalid &&
+            (i_events.invalid_class == class_id_t'(c)) &&
+            (i_events.invalid_reason == REASON_BAD_LENGTH);
+      end
+    end
+  end
+
   // Count the slot events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -418,42 +517,32 @@ module sqm_regs
           counter_r[c][k] <= '0;
         end
       end
-    end else if (slot_end) begin
-      if (i_events.invalid && (i_events.invalid_reason == REASON_UNKNOWN_FLOW)) begin
+    end else begin
+      if (unknown_step) begin
         unknown_r <= unknown_r + 1'b1;
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (i_events.admit && (i_events.admit_class == class_id_t'(c))) begin
-          counter_r[c][COUNT_ADMITTED] <= counter_r[c][COUNT_ADMITTED] + 1'b1;
-        end
-        if (i_events.depart && (i_events.depart_class == class_id_t'(c))) begin
-          counter_r[c][COUNT_TRANSMITTED] <= counter_r[c][COUNT_TRANSMITTED] + 1'b1;
-        end
-        if (i_events.pushout && (i_events.pushout_class == class_id_t'(c))) begin
-          counter_r[c][COUNT_PUSHED_OUT] <= counter_r[c][COUNT_PUSHED_OUT] + 1'b1;
-        end
-        if (i_events.invalid && (i_events.invalid_class == class_id_t'(c))) begin
-          if (i_events.invalid_reason == REASON_DISABLED_FLOW) begin
-            counter_r[c][COUNT_DISCARD_DISABLED] <= counter_r[c][COUNT_DISCARD_DISABLED] + 1'b1;
-          end
-          if (i_events.invalid_reason == REASON_BAD_LENGTH) begin
-            counter_r[c][COUNT_DISCARD_LENGTH] <= counter_r[c][COUNT_DISCARD_LENGTH] + 1'b1;
+        for (int k = 0; k < COUNTER_KINDS; k++) begin
+          if (counter_step[c][k]) begin
+            counter_r[c][k] <= counter_r[c][k] + 1'b1;
           end
         end
       end
     end
   end
 
-  // Drive the APB response
+  // Drive the APB response from registers
+  // The inputs of an access reach no output in the same cycle, so ready, error
+  // and read data come from the captured decode and the flow-table state.
   always_comb begin
     o_pready  = 1'b0;
     o_pslverr = 1'b0;
     o_prdata  = '0;
-    if (i_rst_n && access) begin
-      if (!sel_flow) begin
+    if (i_rst_n) begin
+      if (reg_phase_r) begin
         o_pready  = 1'b1;
         o_pslverr = reg_refused;
-        o_prdata  = i_pwrite ? '0 : read_data;
+        o_prdata  = read_data_r;
       end else if (flow_complete) begin
         o_pready = 1'b1;
         o_pslverr = flow_write_r && (flow_static_r || flow_refused_r);
@@ -516,6 +605,13 @@ module sqm_regs
   endproperty
   a_flow_access_bound :
   assert property (p_flow_access_bound);
+
+  // Check an access phase follows every captured register setup
+  property p_register_access;
+    @(posedge i_clk) disable iff (!i_rst_n) reg_phase_r |-> (access && !sel_flow);
+  endproperty
+  a_register_access :
+  assert property (p_register_access);
 
   // Check the error response comes only with ready
   property p_error_with_ready;

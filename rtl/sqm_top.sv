@@ -57,6 +57,7 @@ module sqm_top
 
   // Slot phase
   logic                            init_done;
+  logic                            init_done_nxt;
   logic                            slot_phase;
 
   // Registers
@@ -76,6 +77,8 @@ module sqm_top
   logic                            flow_rsp_valid;
   logic                            flow_rsp_refused;
   flow_cfg_t                       flow_rsp_cfg;
+  logic         [  FLOW_IDX_W-1:0] access_flow;
+  logic                            access_waiting;
   slot_events_t                    events;
   logic         [ NUM_CLASSES-1:0] class_nonempty;
 
@@ -102,12 +105,12 @@ module sqm_top
   logic         [ NUM_CLASSES-1:0] victim_onehot;
   logic                            removed_valid;
   cells_t                          removed_cells;
-  logic         [         OCC_W:0] occupancy;
-  logic         [         OCC_W:0] high_cells;
-  logic         [       CNT_W-1:0] cnt;
-  logic         [        LW_W-1:0] lw;
-  logic         [     METER_W-1:0] meter                [NUM_CLASSES];
-  logic         [   DEFICIT_W-1:0] deficit              [NUM_CLASSES];
+  logic         [         OCC_W:0] occupancy_nxt;
+  logic         [         OCC_W:0] high_cells_nxt;
+  logic         [       CNT_W-1:0] cnt_nxt;
+  logic         [        LW_W-1:0] lw_nxt;
+  logic         [     METER_W-1:0] meter_nxt            [NUM_CLASSES];
+  logic         [   DEFICIT_W-1:0] deficit_nxt          [NUM_CLASSES];
 
   // Discard queue
   logic                            invalid_take;
@@ -233,6 +236,11 @@ module sqm_top
   logic                            probe_set            [          2];
   // The core keeps its own count of backlogged flows per class.
   /* verilator lint_off UNUSEDSIGNAL */
+  // Register reads take the loss-calibration values of the next cycle.
+  logic         [       CNT_W-1:0] cnt;
+  logic         [        LW_W-1:0] lw;
+  logic         [     METER_W-1:0] meter                [NUM_CLASSES];
+  logic         [   DEFICIT_W-1:0] deficit              [NUM_CLASSES];
   logic         [ NUM_CLASSES-1:0] calendar_nonempty;
   finish_t                         virtual_time         [NUM_CLASSES];
   // Products travel with the descriptors, so the core needs neither the weight of a
@@ -274,6 +282,7 @@ module sqm_top
       .o_pready          (o_pready),
       .o_pslverr         (o_pslverr),
       .i_init_done       (init_done),
+      .i_init_done_nxt   (init_done_nxt),
       .i_slot_phase      (slot_phase),
       .o_enable          (enable),
       .o_threshold       (threshold),
@@ -289,12 +298,12 @@ module sqm_top
       .i_flow_rsp_valid  (flow_rsp_valid),
       .i_flow_rsp_refused(flow_rsp_refused),
       .i_flow_rsp_cfg    (flow_rsp_cfg),
-      .i_occupancy       (occupancy),
-      .i_high_cells      (high_cells),
-      .i_cnt             (cnt),
-      .i_lw              (lw),
-      .i_meter           (meter),
-      .i_deficit         (deficit),
+      .i_occupancy_nxt   (occupancy_nxt),
+      .i_high_cells_nxt  (high_cells_nxt),
+      .i_cnt_nxt         (cnt_nxt),
+      .i_lw_nxt          (lw_nxt),
+      .i_meter_nxt       (meter_nxt),
+      .i_deficit_nxt     (deficit_nxt),
       .i_class_nonempty  (class_nonempty),
       .i_events          (events)
   );
@@ -345,8 +354,10 @@ module sqm_top
       .o_eligible         (eligible),
       .i_removed_valid    (removed_valid),
       .i_removed_cells    (removed_cells),
-      .o_occupancy        (occupancy),
-      .o_high_cells       (high_cells)
+      .o_occupancy_nxt    (occupancy_nxt),
+      .o_high_cells_nxt   (high_cells_nxt),
+      .i_access_flow      (access_flow),
+      .o_access_waiting   (access_waiting)
   );
 
   // Loss calibration
@@ -370,7 +381,11 @@ module sqm_top
       .o_cnt              (cnt),
       .o_lw               (lw),
       .o_meter            (meter),
-      .o_deficit          (deficit)
+      .o_deficit          (deficit),
+      .o_cnt_nxt          (cnt_nxt),
+      .o_lw_nxt           (lw_nxt),
+      .o_meter_nxt        (meter_nxt),
+      .o_deficit_nxt      (deficit_nxt)
   );
 
   // Queue memory
@@ -383,6 +398,7 @@ module sqm_top
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .o_init_done        (init_done),
+      .o_init_done_nxt    (init_done_nxt),
       .o_slot_phase       (slot_phase),
       .i_lookup_valid     (lookup_valid),
       .i_lookup_flow      (lookup_flow),
@@ -395,6 +411,8 @@ module sqm_top
       .o_flow_rsp_valid   (flow_rsp_valid),
       .o_flow_rsp_refused (flow_rsp_refused),
       .o_flow_rsp_cfg     (flow_rsp_cfg),
+      .o_access_flow      (access_flow),
+      .i_access_waiting   (access_waiting),
       .o_weight_valid     (weight_valid),
       .o_weight_flow      (weight_flow),
       .o_weight           (weight),
