@@ -56,7 +56,7 @@ module sqm_loss_calib
 
   logic      [     SLOT_W-1:0] slot_r;
   logic                        interval_seen_r;
-  logic                        interval_end;
+  logic                        interval_end_r;
   logic                        load_slot;
   logic                        lw_load;
   logic                        divider_start;
@@ -96,10 +96,20 @@ module sqm_loss_calib
   assign phase_b       = i_init_done && i_slot_phase;
 
   // Track the slot within the interval
-  assign interval_end  = phase_b && (slot_r == LAST_SLOT);
   assign load_slot     = interval_seen_r && (slot_r == LOAD_SLOT);
   assign lw_load       = phase_b && load_slot;
   assign divider_start = phase_a && interval_seen_r && (slot_r == '0);
+
+  // Flag the phase B that ends an interval from the phase A before it
+  // A register keeps the meters of the next cycle, which register reads take,
+  // free of the phase inputs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      interval_end_r <= 1'b0;
+    end else begin
+      interval_end_r <= phase_a && (slot_r == LAST_SLOT);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -120,7 +130,7 @@ module sqm_loss_calib
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_phase_a     (phase_a),
-      .i_interval_end(interval_end),
+      .i_interval_end(interval_end_r),
       .i_admit       (i_admit),
       .i_admit_class (i_admit_class),
       .o_meter       (meter),
@@ -284,6 +294,13 @@ module sqm_loss_calib
   end
 
 `ifndef SYNTHESIS
+
+  // Check the registered interval end
+  property p_interval_end;
+    @(posedge i_clk) disable iff (!i_rst_n) interval_end_r == (phase_b && (slot_r == LAST_SLOT));
+  endproperty
+  a_interval_end :
+  assert property (p_interval_end);
 
   // Check the values of the next cycle
   property p_next_values;
