@@ -224,9 +224,12 @@ the case has no test yet.
        flow waits in the input queue admits it into the old class.
      - medium
      - APB reads its own copy of the flow configuration, written with the
-       first, so every flow-table access ends within four cycles. Counting
-       waiting descriptors toward the refusal of a class change or disable,
-       and taking the entry at admission, are not built.
+       first, so every flow-table access ends within four cycles. A write
+       takes effect between two slots and applies from the transfer two
+       cycles before it completes. The refusal of a class change or disable
+       counts the descriptors of the flow in the input queue, found by a
+       parallel compare against a flow-ID register per queue entry and
+       pipeline stage.
      - ``flow_table_load`` (worst wait and enqueue rate at 400 % load) and
        ``flow_table_first_cycle``. The waiting-descriptor case has no test
        yet.

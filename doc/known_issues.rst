@@ -24,23 +24,24 @@ Design
     in the same slot, the new head's bucket is derived in the removal's
     cycle.
 
-  ``sqm_regs`` also fails by 210.3 ps on the path from ``i_paddr`` to
-  ``o_prdata``, which runs between the block's ports, and the unit runs of
-  ``sqm_virtual_time``, ``sqm_departure_apply`` and ``sqm_admission`` fail on
-  input-to-output paths (-423.2 ps, -444.9 ps and -184.0 ps) that only the
-  full run can confirm.
+  The unit runs of ``sqm_virtual_time``, ``sqm_departure_apply`` and
+  ``sqm_admission`` fail on input-to-output paths (-423.2 ps, -444.9 ps and
+  -198.4 ps) that only the full run can confirm.
 * Within a bucket, flows leave in insertion order. This allows close to two
   bucket widths of unfairness where the requirement allows one (review R13).
   Two lists per bucket, chosen by the finish-time bit below the bucket index,
   are not built (review R20). ``fairness_bucket_order`` and ``fairness`` fail
   for this reason and are listed in ``dv/tests/cases/known_failures.txt``.
-* A descriptor that waits in the input queue does not count as a packet of
-  its flow when a class change or disable is checked, and the check reads
-  the flow state in the apply cycle of the slot before the write completes.
-  A removal that empties the flow in either slot, or an admission in the
-  second, can therefore give a different answer from the reference model.
-  The tests change the class of a flow only after it has drained (review
-  R21).
+* The reference model applies a flow-table write to the descriptors
+  transferred after the write completes, and it checks a class change or
+  disable against the packets that the flow holds in the completion cycle,
+  without the descriptors that wait in the input queue. The RTL follows the specification, which
+  applies the write from the transfer two cycles before its completion and
+  also refuses it while a descriptor of the flow waits in the input queue.
+  Until the model follows the specification, a test that rewrites the entry
+  of a flow within two cycles of a transfer of that flow, or changes its
+  class while a descriptor of it waits, can mismatch. The tests change the
+  class of a flow only after it has drained (review R21).
 * The discard counter stays within -max(LW, 1.0) to LW. For a loss weight
   below 1.0 it can reach below -LW (down to -1.0), so the requirement's
   invariant (within one loss weight of zero) holds only for LW of 1.0 or more.
@@ -95,7 +96,8 @@ Verification
   a held entry whose next packet already has its product, which the
   specification allows to keep the old weight. A weight change, a class
   change and a disable while a descriptor of the flow waits in the input
-  queue for more than eight slots have no test.
+  queue have no test, and neither has a write that completes within two
+  cycles of a transfer of its flow.
 * ``make coverage`` misses two cover points of the test plan, an insert
   behind the window that the walker must fetch (``cp_search_missed_insert``)
   and a calendar search racing a clear at the top level

@@ -188,6 +188,29 @@ pushout) in phase B, and ``sqm_admission`` updates occupancy and H at the end
 of phase B. ``slot_events_t`` carries the slot's events to the counters in
 ``sqm_regs``.
 
+Register access
+~~~~~~~~~~~~~~~
+
+No APB input reaches an APB output in the same cycle. ``sqm_regs`` decodes a
+register access in its setup phase and registers the read data, the static
+checks of a write and a flag that the next cycle is the access phase of a
+register access. ``o_pready``, ``o_pslverr`` and ``o_prdata`` are driven from
+these registers in the first access-phase cycle, so a register access still
+completes there. Writes are applied in that cycle as before.
+
+The read data must be the value that the register holds in the access phase.
+No APB write completes in a setup cycle, so within ``sqm_regs`` only the
+counters, the cycle counter and reset change a register between the two
+cycles. The read mux adds the pending increment of the selected counter (or
+one for ``CYCLE``), and during reset it selects the reset value. Occupancy,
+H, CNT, LW, the meters, the deficits and ``INIT_DONE`` come from
+``sqm_admission``, ``sqm_loss_calib`` and ``sqm_queue_mem`` as the values of
+the next cycle (ports ending in ``_nxt``), which an assertion in each unit
+compares with the register one cycle later. The refusal of a bucket shift
+write for a class that holds packets is the one test left to the access
+phase, because the class can fill or empty in between. It is a select of
+``class_nonempty`` by the registered class.
+
 Flow-table access
 ~~~~~~~~~~~~~~~~~
 
@@ -211,23 +234,48 @@ changes nothing and completes after the same wait.
    * - a
      - access phase begins, request registered
      -
-   * - a + 1 (or a + 2)
+   * - a + 1 (or a + 2), ``S(j) - 1``
      - static checks, request valid
      - request taken in phase B, APB copy and flow state read
-   * - next cycle (phase A)
+   * - ``S(j)``
      - response registered
      - refusal, configuration write, weight broadcast, clear bit set
-   * - next cycle
+   * - ``S(j) + 1``
      - ``o_pready``
      -
+
+The access therefore completes in ``w = S(j) + 1`` and takes effect between
+slots j - 1 and j, as the specification requires.
+
+Refusal. A class change or disable is refused when the flow holds packets
+after slot j - 1 or has a descriptor in the input queue. The flow state read
+in phase B of slot j - 1 already includes that slot's admission, because the
+table forwards the admission's write of the same cycle. A removal that
+empties the flow writes the flow state one cycle later, in phase A of slot j,
+so ``sqm_queue_mem`` merges that write into the state it checks. Waiting
+descriptors are found by ``sqm_admission``, which compares the accessed flow
+in parallel against a register per stage of its lookup pipeline (lookup,
+check, due time) and a register per input-queue entry that shadows the flow
+ID of the entry. In phase A of slot j these hold exactly the descriptors that
+were transferred in ``S(j) - 2`` or earlier and were not taken by step 2 of
+slot j - 1. The transfer of ``S(j) - 1`` is still in the arrival register,
+which is left out of the compare.
+
+Effective cycle. The configuration is written at the end of ``S(j)``. The
+admission looks a descriptor up in the first phase B after its transfer, so a
+transfer in ``S(j) - 2`` reads the table in ``S(j) - 1`` and gets the old
+entry, and a transfer in ``S(j) - 1`` or later reads it in ``S(j) + 1`` or
+later and gets the new one. No forwarding is needed. The product, the class
+and the enable check are all taken from this one lookup.
 
 A write that enables a flow or changes its class clears the flow's previous
 finish. The flow state table has no write port to spare for it under full
 load, so the write sets the flow's bit in the previous-finish clear table
 instead. The admission's phase-A read of the flow state also reads this bit
 and masks the previous finish while it is set, and the admission's phase-B
-write of the flow state clears it. A busy flow gets no bit, because the
-removal of its last packet sets its previous finish again.
+write of the flow state clears it. A flow that holds packets gets no bit,
+because the removal of its last packet sets its previous finish again. A flow
+that only has descriptors waiting does get the bit.
 
 Calendar
 ~~~~~~~~

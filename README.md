@@ -129,14 +129,14 @@ synthesis alone.
 | Unit | Cells | Into registers (ps) | Register to register (ps) | Into outputs (ps) |
 |---|---|---|---|---|
 | `sqm_edd` | 9,838 | +809.3 | +2,288.6 | +728.6 |
-| `sqm_admission` | 11,402 | +554.6 | +1,494.1 | -184.0 |
-| `sqm_loss_calib` | 24,003 | +546.9 | +1,488.9 | +18.4 |
+| `sqm_admission` | 11,927 | +555.5 | +1,494.4 | -198.4 |
+| `sqm_loss_calib` | 24,375 | +854.3 | +1,562.9 | +115.8 |
 | `sqm_virtual_time` | 7,751 | +559.1 | +1,626.1 | -423.2 |
 | `sqm_head_window` | 59,267 | -1,262.4 | -312.9 | -2,270.0 |
 | `sqm_departure_fetch` | 4,810 | +463.3 | +1,431.6 | -600.2 |
 | `sqm_departure_apply` | 7,866 | +696.6 | +2,027.0 | -444.9 |
-| `sqm_queue_mem` | 3,854 and 13 RAMs | +1,085.9 | +1,870.4 | +278.0 |
-| `sqm_regs` | 13,728 | +771.0 | +1,761.5 | -210.3 |
+| `sqm_queue_mem` | 3,955 and 13 RAMs | +983.7 | +1,852.1 | +61.6 |
+| `sqm_regs` | 13,927 | +609.7 | +1,663.0 | +128.9 |
 | `sqm_pushout` | 3,254 | +1,246.2 | +2,208.4 | +362.4 |
 
 ### Loss accuracy
