@@ -358,7 +358,7 @@ module conservation_proof
     if (rst_n) begin
       assert (left_r + leaving <= accepted_r);
       assert ((older_left_r + 2'(older_leave)) <= older_accepted_r);
-      assert (sum_t'(u_top.occupancy) <= pending_cells_r);
+      assert (sum_t'(u_top.u_admission.occupancy_r) <= pending_cells_r);
       assert (!(older_tx && younger_tx_r && same_flow));
       assert (!(older_pushout && younger_pushout_r && same_flow));
       assert (!(tx_held_r && !(tx_valid && (tx_handle == tx_handle_r))));
@@ -389,7 +389,7 @@ module conservation_proof
 
   // Buffered cells belong to descriptors that have not left
   a_occupancy_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) sum_t'(u_top.occupancy) <= pending_cells_r);
+  assert property (@(posedge clk) disable iff (!rst_n) sum_t'(u_top.u_admission.occupancy_r) <= pending_cells_r);
 
   // Packets of one flow leave each stream in arrival order
   a_tx_order :

@@ -150,13 +150,13 @@ module conservation_tb;
     feeding <= 1'b0;
     repeat (DRAIN_CYCLES) @(posedge clk);
     $display("drained: %0d accepted, %0d left, occupancy %0d", u_proof.accepted_r, u_proof.left_r,
-             u_proof.u_top.occupancy);
+             u_proof.u_top.u_admission.occupancy_r);
     $display("since reset: %0d transmitted, %0d pushed out, %0d invalid", transmits, pushouts,
              invalids);
     $display("watched handles: accepted %0d and %0d, left %0d, %0d on transmit",
              u_proof.older_accepted_r, u_proof.younger_accepted_r, u_proof.older_left_r,
              32'(u_proof.older_tx_r) + 32'(u_proof.younger_tx_r));
-    if ((u_proof.accepted_r == u_proof.left_r) && (u_proof.u_top.occupancy == '0) &&
+    if ((u_proof.accepted_r == u_proof.left_r) && (u_proof.u_top.u_admission.occupancy_r == '0) &&
         (u_proof.accepted_r != '0)) begin
       $display("PASS: conservation harness, seed %0d", seed);
     end else begin
