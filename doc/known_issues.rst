@@ -32,16 +32,6 @@ Design
   Two lists per bucket, chosen by the finish-time bit below the bucket index,
   are not built (review R20). ``fairness_bucket_order`` and ``fairness`` fail
   for this reason and are listed in ``dv/tests/cases/known_failures.txt``.
-* The reference model applies a flow-table write to the descriptors
-  transferred after the write completes, and it checks a class change or
-  disable against the packets that the flow holds in the completion cycle,
-  without the descriptors that wait in the input queue. The RTL follows the specification, which
-  applies the write from the transfer two cycles before its completion and
-  also refuses it while a descriptor of the flow waits in the input queue.
-  Until the model follows the specification, a test that rewrites the entry
-  of a flow within two cycles of a transfer of that flow, or changes its
-  class while a descriptor of it waits, can mismatch. The tests change the
-  class of a flow only after it has drained (review R21).
 * The discard counter stays within -max(LW, 1.0) to LW. For a loss weight
   below 1.0 it can reach below -LW (down to -1.0), so the requirement's
   invariant (within one loss weight of zero) holds only for LW of 1.0 or more.
@@ -86,11 +76,22 @@ Verification
   class spread and the loss weight. The flow-share check is made for every
   flow with 200 or more pushouts, where the sampling spread alone is about
   7 % of the share.
-* The ``make loss`` grid, the ``fairness`` excess and the ``flow_table_load``
-  figures were measured on the RTL before the admission, loss-calibration and
-  departure units were rebuilt. They have not been run again on the grid's
-  full length.
+* The ``make loss`` grid and the ``fairness`` excess were measured on the
+  RTL before the admission, loss-calibration and departure units were
+  rebuilt. They have not been run again on the grid's full length.
 * ``sqm_departure`` has no unit testbench.
+* The reference model still applies a flow-table write to the descriptors
+  transferred after the write completes, and it checks a class change or
+  disable against the packets that the flow holds after slot j, without the
+  descriptors that wait in the input queue. The RTL follows the
+  specification: the write applies from the transfer in ``S(j) - 1``, and the
+  check uses the state after slot j - 1 and the waiting descriptors. A test
+  whose write completes in the cycle of a transfer of the same flow or in one
+  of the two cycles after it, or that changes the class of a flow or
+  disables it while a descriptor of it waits or its last packet leaves in
+  slot j, therefore mismatches the model until the model follows the
+  specification. The regression changes the class of a flow only after
+  it has drained (review R21).
 * ``cp_product_refresh`` no longer sees a product being replaced, because
   products travel with the descriptors. It counts a weight write that reaches
   a held entry whose next packet already has its product, which the
