@@ -440,6 +440,30 @@ tables and the calendar. An append to the bucket of an entry that the walker
 has already found to be the bucket's last lands right behind it, so it is
 placed into the window and clears that entry's last flag.
 
+Every entry of the window is a register of its own
+(``sqm_head_window_entry``). In phase B it loads one of seven sources: itself,
+the held entry at i - 2, i - 1 or i + 1, the fetched entry, or one of the two
+inserts. A descriptor fill, a finish time, the late mark and an appended packet
+are matched by flow in the entry that holds the flow, before it moves. The
+positions of the held entries, the fetched entry, the lister, the queued
+buckets and the scan start are compared with the positions of both inserts in
+one level of compares on registers and inputs. The rest of the slot uses only
+these results:
+
+* The first insert goes behind the last entry that sorts before it, found as a
+  thermometer over the compare results. The second insert is placed the same
+  way on the window that the first one leaves, using the compare of the two
+  inserts, so the order of the two needs no second level of compares.
+* The one-hot slot of each insert gives every entry its source and the bucket
+  link and last flag that it takes from a neighbour.
+* The walker state (lister, queued buckets, scanner) is updated by a small
+  state machine that carries each position together with its compare results.
+  A scan start set in the slot lies after an insert exactly when its base
+  position does not lie before it, so no compare follows the increment.
+
+The plan is computed in every cycle, and phase B selects it at the entries
+and the walker state, so the phase signal stays off the compares.
+
 An insert's table writes are issued in the slot after its insert, the first
 insert in phase A and the second in phase B. The flow stamped in the last slot
 is always the first insert, and the restamp of the slot the second. A

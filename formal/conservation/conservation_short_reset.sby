@@ -31,6 +31,7 @@ prep -top conservation_proof
 ../../rtl/sqm_queue_mem.sv
 ../../rtl/sqm_virtual_time.sv
 ../../rtl/sqm_edd.sv
+../../rtl/sqm_head_window_entry.sv
 ../../rtl/sqm_head_window.sv
 ../../rtl/sqm_walker.sv
 ../../rtl/sqm_departure_tx.sv

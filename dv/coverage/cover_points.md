@@ -43,12 +43,12 @@ the second form.
 | `cp_restart_by_pushout` | a pushout empties its class, which restarts | cover property |
 | `cp_epoch_wrap` | the epoch of a class wraps | cover property |
 | `cp_zone_flip_reissue` | the walker state is revisited after a zone flip | rtl/sqm_head_window.sv `if (i_zone_flip && !i_restart) begin` |
-| `cp_insert_before_frontier` | an insert lands inside the head window | rtl/sqm_head_window.sv `if (slot < int'(state.count)) begin` |
-| `cp_insert_into_held_bucket` | an insert joins the bucket of the window entry before it | rtl/sqm_head_window.sv `if ((slot > 0) && (entries[slot-1].position == entry.position)) begin` |
-| `cp_insert_all_held` | an insert arrives while every other flow of the class is held | rtl/sqm_head_window.sv `end else if (all_held) begin` |
-| `cp_append_behind_held_tail` | an insert is appended behind the held tail of its bucket | rtl/sqm_head_window.sv `end else if ((state.count != '0) && (last_entry.position == entry.position) &&` |
-| `cp_fetch_cancel` | an insert before the found buckets cancels the walker's queue | rtl/sqm_head_window.sv `end else if (previous < target) begin` |
-| `cp_search_missed_insert` | an insert lands behind the window where the search has already passed | rtl/sqm_head_window.sv `if ((state.scan == SCAN_END)` |
+| `cp_insert_before_frontier` | an insert lands inside the head window | rtl/sqm_head_window.sv `if (in_window) begin` |
+| `cp_insert_into_held_bucket` | an insert joins the bucket of the window entry before it | rtl/sqm_head_window.sv `if (ahead_slot.mark.same[n]) begin` |
+| `cp_insert_all_held` | an insert arrives while every other flow of the class is held | rtl/sqm_head_window.sv `end else if (inserting && all_held) begin` |
+| `cp_append_behind_held_tail` | an insert is appended behind the held tail of its bucket | rtl/sqm_head_window.sv `end else if (inserting && behind_tail) begin` |
+| `cp_fetch_cancel` | an insert before the found buckets cancels the walker's queue | rtl/sqm_head_window.sv `end else if (previous.below[n]) begin` |
+| `cp_search_missed_insert` | an insert lands behind the window where the search has already passed | rtl/sqm_head_window.sv `if ((walk.scan == SCAN_END) || walk.start_after[n]) begin` |
 | `cp_window_overflow` | an insert into a full window pushes its last entry out | rtl/sqm_head_window.sv `if (overflow) begin` |
 | `cp_weight_change_held` | a weight write reaches a flow held in a head window | cover property |
 | `cp_product_refresh` | a weight write reaches a held flow whose next packet already carries its product, which it keeps | cover property |
