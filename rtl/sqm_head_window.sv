@@ -373,9 +373,9 @@ module sqm_head_window
       end
     end
 
-    remove  = i_remove && (state_r.count != '0);
-    restart = i_restart;
-    fetch   = i_fetch_valid && !i_restart;
+    remove  = i_phase_b && i_remove && (state_r.count != '0);
+    restart = i_phase_b && i_restart;
+    fetch   = i_phase_b && i_fetch_valid && !i_restart;
 
     // Mark the held entries
     for (int j = 0; j <= DEPTH; j++) begin
@@ -537,7 +537,7 @@ module sqm_head_window
           ahead_slot = window[n][k];
         end
       end
-      inserting = i_insert_valid[n];
+      inserting = i_phase_b && i_insert_valid[n];
       in_window = inserting && (at != '0);
       if (n == 0) begin
         all_held = i_insert_valid[1] ? flows_within[1] : flows_within[0];
@@ -674,15 +674,14 @@ module sqm_head_window
     end
 
     // Stop the walker once every flow of the class is held
-    if (grow[0] && grow[1] ? flows_equal[2] : (grow[0] || grow[1]) ? flows_equal[1] : flows_equal[0]) begin
+    if (flows_equal[int'(grow[0])+int'(grow[1])]) begin
       walk.lister_valid   = 1'b0;
       walk.queue_count    = '0;
       walk.result_pending = 1'b0;
       walk.scan           = SCAN_END;
     end
 
-    // Apply the slot in phase B only. The plan above runs in every cycle, so that the phase
-    // selects its result late and stays off the compares.
+    // Take the walker state in phase B only
     if (i_phase_b) begin
       state.count            = count + COUNT_W'(grow[0]) + COUNT_W'(grow[1]);
       state.lister_valid     = walk.lister_valid;
@@ -699,9 +698,7 @@ module sqm_head_window
       state.result_position  = walk.result.position;
     end
     state_nxt = state;
-    for (int k = 0; k < DEPTH; k++) begin
-      placed[k] = i_phase_b ? window[2][k] : held[k];
-    end
+    placed    = window[2];
   end
 
   // Held entries as neighbours, two empty places on either side
