@@ -461,9 +461,6 @@ these results:
   A scan start set in the slot lies after an insert exactly when its base
   position does not lie before it, so no compare follows the increment.
 
-The plan is computed in every cycle, and phase B selects it at the entries
-and the walker state, so the phase signal stays off the compares.
-
 An insert's table writes are issued in the slot after its insert, the first
 insert in phase A and the second in phase B. The flow stamped in the last slot
 is always the first insert, and the restamp of the slot the second. A
