@@ -7,16 +7,12 @@ is not built yet, with its reason.
 Design
 ------
 
-* Timing is not closed. The EDD choice, the admission checks and the discard
-  choice now come from registered keys, registered compare results and
-  all-pairs compare matrices, but three parts of the slot loop are not yet
-  within one compare level per cycle:
+* Timing is not closed. The EDD choice, the admission checks, the discard
+  choice and the head windows now come from registered keys, registered
+  compare results, all-pairs compare matrices and one level of position
+  compares, but two parts of the slot loop are not yet within one compare
+  level per cycle:
 
-  * ``sqm_head_window`` still applies a removal, its restamp, the inserts and
-    the walker's fill as a sequence of updates to the whole entry array in
-    one ``always_comb``. ``make synth UNIT=sqm_head_window`` reports
-    -1,262.4 ps into its registers, -312.9 ps from register to register and
-    -2,270.0 ps into its outputs.
   * The walker serves the class with the fewest held entries through a
     serial chain in ``sqm_departure_fetch`` (-600.2 ps from its inputs in a
     unit run, +463.3 ps between its registers).
@@ -26,9 +22,12 @@ Design
 
   ``sqm_regs`` also fails by 210.3 ps on the path from ``i_paddr`` to
   ``o_prdata``, which runs between the block's ports, and the unit runs of
-  ``sqm_virtual_time``, ``sqm_departure_apply`` and ``sqm_admission`` fail on
-  input-to-output paths (-423.2 ps, -444.9 ps and -184.0 ps) that only the
-  full run can confirm.
+  ``sqm_virtual_time``, ``sqm_departure_apply``, ``sqm_admission`` and
+  ``sqm_head_window`` fail on input-to-output paths (-423.2 ps, -444.9 ps,
+  -184.0 ps and -853.2 ps) that only the full run can confirm. In
+  ``sqm_head_window`` these end at ``o_head_source``, ``o_head_valid_next``,
+  ``o_append_hit`` and ``o_append_base``, and every path into its registers
+  meets the period.
 * Within a bucket, flows leave in insertion order. This allows close to two
   bucket widths of unfairness where the requirement allows one (review R13).
   Two lists per bucket, chosen by the finish-time bit below the bucket index,

@@ -67,7 +67,7 @@ measured on this machine:
 | `sqm_admission` | 10,800 | 19 s |
 | `sqm_regs`, `sqm_virtual_time` | 13,000 to 14,000 | about 1 minute |
 | `sqm_loss_calib` | 18,800 | 1.5 minutes |
-| `sqm_head_window` | 55,900 | 8 minutes |
+| `sqm_head_window` | 35,600 | 4 minutes |
 | `sqm_departure` | | over 18 minutes, not finished, ABC starts from 446,000 gates |
 | `sqm_calendar` | | not finished, ABC starts from 926,000 gates |
 
