@@ -48,7 +48,7 @@ the second form.
 | `cp_insert_all_held` | an insert arrives while every other flow of the class is held | rtl/sqm_head_window.sv `end else if (inserting && all_held) begin` |
 | `cp_append_behind_held_tail` | an insert is appended behind the held tail of its bucket | rtl/sqm_head_window.sv `end else if (inserting && behind_tail) begin` |
 | `cp_fetch_cancel` | an insert before the found buckets cancels the walker's queue | rtl/sqm_head_window.sv `end else if (previous.below[n]) begin` |
-| `cp_search_missed_insert` | an insert lands behind the window where the search has already passed | rtl/sqm_head_window.sv `if ((walk.scan == SCAN_END) || walk.start_after[n]) begin` |
+| `cp_search_missed_insert` | an insert lands behind the window where the search has already passed | rtl/sqm_head_window.sv `if ((walk.scan == SCAN_END)` |
 | `cp_window_overflow` | an insert into a full window pushes its last entry out | rtl/sqm_head_window.sv `if (overflow) begin` |
 | `cp_weight_change_held` | a weight write reaches a flow held in a head window | cover property |
 | `cp_product_refresh` | a weight write reaches a held flow whose next packet already carries its product, which it keeps | cover property |
