@@ -132,7 +132,7 @@ synthesis alone.
 | `sqm_admission` | 11,927 | +555.5 | +1,494.4 | -198.4 |
 | `sqm_loss_calib` | 24,375 | +854.3 | +1,562.9 | +115.8 |
 | `sqm_virtual_time` | 7,751 | +559.1 | +1,626.1 | -423.2 |
-| `sqm_head_window` | 59,267 | -1,262.4 | -312.9 | -2,270.0 |
+| `sqm_head_window` | 35,636 | +37.3 | +980.2 | -853.2 |
 | `sqm_departure_fetch` | 4,810 | +463.3 | +1,431.6 | -600.2 |
 | `sqm_departure_apply` | 7,866 | +696.6 | +2,027.0 | -444.9 |
 | `sqm_queue_mem` | 3,955 and 13 RAMs | +983.7 | +1,852.1 | +61.6 |
