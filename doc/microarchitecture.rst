@@ -22,8 +22,8 @@ Units
    * - ``sqm_virtual_time``
      - per-class V, Z and E, stamps of newly backlogged flows
    * - ``sqm_calendar``
-     - per-class bucket bitmaps of both zones with three levels of 16-way
-       summaries, masked first-set search
+     - per-class bitmaps of both halves of every bucket of both zones, with
+       three levels of 16-way bucket summaries, masked first-set search
    * - ``sqm_queue_mem``
      - every table in RAM behind the wrappers, write-to-read forwarding,
        free-descriptor list, initialization sweep, slot phase
@@ -238,21 +238,29 @@ Calendar
    * - Port
      - Meaning
    * - ``set[0..1]``
-     - set the bit of (class, zone, bucket)
+     - set the bit of (class, zone, bucket, half)
    * - ``clear``
-     - clear the bit of (class, zone, bucket)
+     - clear the bit of (class, zone, bucket, half)
    * - ``search``
-     - find the first set bucket at or after a start position in the zone
-       order of a class, given its current zone; one search per cycle, result
-       two cycles later
+     - find the first set half at or after a start position (zone, bucket,
+       half) in the zone order of a class, given its current zone; one search
+       per cycle, result two cycles later
    * - ``probe[0..1]``
-     - read the bit of (class, zone, bucket) from the registered bitmap
+     - read the bit of (class, zone, bucket, half) from the registered bitmap
    * - ``nonempty[c]``
      - class c has a set bit
 
+Each bucket has a bit per half. The leaf level holds the two halves of a
+bucket side by side, 32 bits for every 16 buckets, and the group and block
+summaries above it are the OR of both halves. A bucket therefore stays in the
+summaries until both of its halves are empty. Positions are ordered by zone,
+bucket and half, so the lower half of a bucket comes before its upper half.
+
 A search sees every set and clear issued before it, and every set issued
 while it is in flight. The start position is masked at all three summary
-levels, so a walker can step past buckets whose flows it already holds.
+levels and, in the first leaf word, down to the half, so a walker can step
+past lists whose flows it already holds. A search that starts in the upper
+half of a bucket skips that bucket's lower half.
 
 Tables
 ------
@@ -310,23 +318,26 @@ build.
      - next flow of the bucket
      - 14
    * - bucket first
-     - class, zone, bucket
-     - first flow of the bucket
+     - class, zone, bucket, half
+     - first flow of the half's list
      - 14
    * - bucket last
-     - class, zone, bucket
-     - last flow of the bucket, for appends
+     - class, zone, bucket, half
+     - last flow of the half's list, for appends
      - 14
    * - bucket last (walker copy)
-     - class, zone, bucket
+     - class, zone, bucket, half
      - the same, written identically, for the walker
      - 14
 
-The end of a bucket's list is found by comparing a flow with the bucket's last
-flow, so links are never cleared. A removal never writes bucket first,
-because the walker reads bucket first only when it enters a bucket by search,
-and every flow of a bucket that it has entered before is held or already
-removed.
+Each bucket holds two lists of flows, one per half, and every bucket table
+has a word per list (131,072 words at the default size). The timing queue
+link chains the flows of one list. The end of a list is found by comparing a
+flow with the list's last flow, so links are never cleared. A removal never
+writes bucket first, because the walker reads bucket first only when it
+enters a list by search, and every flow of a list that it has entered before
+is held or already removed. Every operation touches exactly one list, so the
+halves add no reads or writes to the port budget below.
 
 .. list-table:: Reads and writes per slot
    :header-rows: 1
@@ -365,8 +376,8 @@ removed.
      - walker fetch (two)
      - restamp append, new-flow append
    * - bucket first
-     - walker entering a bucket (two)
-     - insert into an empty bucket (two)
+     - walker entering a list (two)
+     - insert into an empty list (two)
    * - bucket last
      - restamp append
      - restamp insert, new-flow insert
@@ -378,12 +389,12 @@ Head windows
 ------------
 
 Each class keeps a window of ``HEAD_WINDOW_DEPTH`` entries in schedule order.
-An entry carries the flow, its finish time, bucket and zone, the head packet
-(descriptor, handle, length, due time), whether the flow is the last of its
-bucket, and two following packets of the flow when they are known:
+An entry carries the flow, its finish time and position (zone, bucket and
+half), the head packet (descriptor, handle, length, due time), whether the
+flow is the last of its list, and two following packets of the flow when
+they are known:
 
-* the next packet, with its finish time and its bucket and zone computed
-  ahead;
+* the next packet, with its finish time and its position computed ahead;
 * the packet after it, with the product of its length and weight.
 
 The product of every packet is computed once at admission and travels with
@@ -425,27 +436,30 @@ its next one. When a pushed-out head has no next packet, the admitted packet
 becomes the new head, and its bucket is formed in phase B from the sum of the
 decision cycle.
 
-The walker fetches entries in schedule order: it follows the timing queue
-link of the last fetched flow while that flow is not the bucket's last, and
-otherwise searches the calendar from the next bucket. A fetch determines the
-flow's successor before the entry can be removed, so the walker never
-resumes from a removed flow.
+The walker fetches entries in schedule order. It follows the timing queue
+link of the last fetched flow while that flow is not the last of its list,
+and otherwise searches the calendar from the next position. After a lower
+list that is the upper half of the same bucket, and after an upper list the
+lower half of the next bucket. A fetch determines the flow's successor before
+the entry can be removed, so the walker never resumes from a removed flow.
 
 The window and the fetches in flight form the frontier of the class. An
 insert before the frontier's end is placed into the window at its position.
 If the window overflows, its last entry is dropped, the fetches in flight are
 cancelled, and the walker resumes from the new last entry. An insert at or
 after the frontier's end is left to the walker, which finds it through the
-tables and the calendar. An append to the bucket of an entry that the walker
-has already found to be the bucket's last lands right behind it, so it is
-placed into the window and clears that entry's last flag.
+tables and the calendar. An append to the list of an entry that the walker
+has already found to be the list's last lands right behind it, so it is
+placed into the window and clears that entry's last flag. Inserts are placed
+by comparing whole positions, so an insert into the lower half of a bucket
+goes ahead of every held entry of the upper half.
 
 An insert's table writes are issued in the slot after its insert, the first
 insert in phase A and the second in phase B. The flow stamped in the last slot
 is always the first insert, and the restamp of the slot the second. A
 pushout restamps its flow in a slot that can also stamp an admitted flow of
-the same class, whose insert comes a slot later. When both land in one
-bucket, the admitted flow goes first, as in the slot order. The window places
+the same class, whose insert comes a slot later. When both land in one list,
+the admitted flow goes first, as in the slot order. The window places
 it before the restamp, and ``sqm_walker`` gives it the restamp's phase-B
 table write and writes the restamp behind it in the next phase A, or drops
 that write when the restamp was removed again in between. The

@@ -17,28 +17,33 @@ module sqm_calendar
     input class_id_t                i_set_class [NUM_SET_PORTS],
     input logic                     i_set_zone  [NUM_SET_PORTS],
     input logic      [BUCKET_W-1:0] i_set_bucket[NUM_SET_PORTS],
+    input logic                     i_set_half  [NUM_SET_PORTS],
 
     input logic                     i_clear_valid,
     input class_id_t                i_clear_class,
     input logic                     i_clear_zone,
     input logic      [BUCKET_W-1:0] i_clear_bucket,
+    input logic                     i_clear_half,
 
     input logic                         i_search_valid,
     input class_id_t                    i_search_class,
     input logic                         i_search_cur_zone,
     input logic                         i_search_start_zone,
     input logic      [    BUCKET_W-1:0] i_search_start_bucket,
+    input logic                         i_search_start_half,
     input logic      [SEARCH_TAG_W-1:0] i_search_tag,
 
     output logic                    o_result_valid,
     output logic                    o_result_found,
     output logic                    o_result_zone,
     output logic [    BUCKET_W-1:0] o_result_bucket,
+    output logic                    o_result_half,
     output logic [SEARCH_TAG_W-1:0] o_result_tag,
 
     input  class_id_t                i_probe_class [NUM_PROBE_PORTS],
     input  logic                     i_probe_zone  [NUM_PROBE_PORTS],
     input  logic      [BUCKET_W-1:0] i_probe_bucket[NUM_PROBE_PORTS],
+    input  logic                     i_probe_half  [NUM_PROBE_PORTS],
     output logic                     o_probe_set   [NUM_PROBE_PORTS],
 
     output logic [NUM_CLASSES-1:0] o_nonempty
@@ -48,6 +53,8 @@ module sqm_calendar
   localparam int unsigned NUM_ZONES = 2;
   localparam int unsigned WAYS = 16;
   localparam int unsigned WAY_W = $clog2(WAYS);
+  localparam int unsigned LEAF_BITS = 2 * WAYS;
+  localparam int unsigned LEAF_W = WAY_W + 1;
   localparam int unsigned GROUP_W = BUCKET_W - WAY_W;
   localparam int unsigned NUM_GROUPS = 2 ** GROUP_W;
   localparam int unsigned GROUP_IN_BLOCK_W = (GROUP_W < WAY_W) ? GROUP_W : WAY_W;
@@ -58,19 +65,21 @@ module sqm_calendar
   localparam int unsigned CLASS_IDX_W = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1;
   localparam int unsigned NUM_PLANES = NUM_CLASSES * NUM_ZONES;
   localparam int unsigned PLANE_W = CLASS_IDX_W + 1;
-  localparam int unsigned POS_W = BUCKET_W + 1;
-  localparam int unsigned GROUP_POS_W = POS_W - WAY_W;
+  localparam int unsigned POS_W = BUCKET_W + 2;
+  localparam int unsigned GROUP_POS_W = POS_W - LEAF_W;
   localparam int unsigned NUM_CANDIDATES = NUM_SET_PORTS + 1;
 
   typedef logic [WAYS-1:0] way_word_t;
   typedef logic [WAY_W-1:0] way_t;
+  typedef logic [LEAF_BITS-1:0] leaf_word_t;
+  typedef logic [LEAF_W-1:0] leaf_t;
   typedef logic [GROUP_W-1:0] group_t;
   typedef logic [BLOCK_W-1:0] block_t;
   typedef logic [CLASS_IDX_W-1:0] class_idx_t;
   typedef logic [PLANE_W-1:0] plane_t;
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [GROUP_POS_W-1:0] group_pos_t;
-  typedef logic [NUM_GROUPS-1:0][WAYS-1:0] plane_leaf_t;
+  typedef logic [NUM_GROUPS-1:0][LEAF_BITS-1:0] plane_leaf_t;
   typedef logic [NUM_BLOCKS-1:0][GROUPS_PER_BLOCK-1:0] plane_groups_t;
   typedef logic [NUM_BLOCKS-1:0] plane_blocks_t;
 
@@ -91,9 +100,21 @@ module sqm_calendar
     end
   endfunction
 
-  // Keep the bits at or above a way
-  function automatic way_word_t mask_from(input way_t way);
-    return way_word_t'({WAYS{1'b1}} << way);
+  // Find the lowest set half of a leaf word
+  function automatic leaf_t first_set_leaf(input leaf_word_t word);
+    leaf_word_t part;
+    part = word;
+    for (int level = LEAF_W - 1; level >= 0; level--) begin
+      first_set_leaf[level] = (part & leaf_word_t'((1 << (1 << level)) - 1)) == '0;
+      if (first_set_leaf[level]) begin
+        part = part >> (1 << level);
+      end
+    end
+  endfunction
+
+  // Keep the halves at or above a leaf bit
+  function automatic leaf_word_t mask_from(input leaf_t leaf);
+    return leaf_word_t'({LEAF_BITS{1'b1}} << leaf);
   endfunction
 
   // Keep the bits above a way
@@ -108,8 +129,9 @@ module sqm_calendar
     return bucket[BUCKET_W-1:WAY_W];
   endfunction
 
-  function automatic way_t offset_of(input logic [BUCKET_W-1:0] bucket);
-    return bucket[WAY_W-1:0];
+  // Leaf bits hold the two halves of a bucket side by side, the lower first
+  function automatic leaf_t leaf_of(input logic [BUCKET_W-1:0] bucket, input logic half);
+    return {bucket[WAY_W-1:0], half};
   endfunction
 
   function automatic block_t block_of(input group_t group);
@@ -121,7 +143,7 @@ module sqm_calendar
   endfunction
 
   function automatic group_pos_t group_pos_of(input pos_t pos);
-    return pos[POS_W-1:WAY_W];
+    return pos[POS_W-1:LEAF_W];
   endfunction
 
   function automatic plane_t plane_of(input class_id_t class_id, input logic zone);
@@ -137,8 +159,8 @@ module sqm_calendar
 
   // Zone-order position relative to the current zone
   function automatic pos_t position(input logic cur_zone, input logic zone,
-                                    input logic [BUCKET_W-1:0] bucket);
-    return {zone != cur_zone, bucket};
+                                    input logic [BUCKET_W-1:0] bucket, input logic half);
+    return {zone != cur_zone, bucket, half};
   endfunction
 
   // Decode a class and zone, valid only for a class that exists
@@ -156,9 +178,9 @@ module sqm_calendar
     end
   endfunction
 
-  function automatic way_word_t way_decode(input way_t way);
-    for (int index = 0; index < WAYS; index++) begin
-      way_decode[index] = (way == way_t'(index));
+  function automatic leaf_word_t leaf_decode(input leaf_t leaf);
+    for (int index = 0; index < LEAF_BITS; index++) begin
+      leaf_decode[index] = (leaf == leaf_t'(index));
     end
   endfunction
 
@@ -183,22 +205,22 @@ module sqm_calendar
   endfunction
 
   // Decode the write ports
-  logic      [NUM_PLANES-1:0] set_plane   [NUM_SET_PORTS];
-  logic      [NUM_GROUPS-1:0] set_group   [NUM_SET_PORTS];
-  way_word_t                  set_bit     [NUM_SET_PORTS];
-  logic      [NUM_PLANES-1:0] clear_plane;
-  logic      [NUM_GROUPS-1:0] clear_group;
-  way_word_t                  clear_bit;
+  logic       [NUM_PLANES-1:0] set_plane   [NUM_SET_PORTS];
+  logic       [NUM_GROUPS-1:0] set_group   [NUM_SET_PORTS];
+  leaf_word_t                  set_bit     [NUM_SET_PORTS];
+  logic       [NUM_PLANES-1:0] clear_plane;
+  logic       [NUM_GROUPS-1:0] clear_group;
+  leaf_word_t                  clear_bit;
 
   for (genvar port = 0; port < NUM_SET_PORTS; port++) begin : g_set_decode
     assign set_plane[port] = plane_decode(i_set_valid[port], i_set_class[port], i_set_zone[port]);
     assign set_group[port] = group_decode(group_of(i_set_bucket[port]));
-    assign set_bit[port]   = way_decode(offset_of(i_set_bucket[port]));
+    assign set_bit[port]   = leaf_decode(leaf_of(i_set_bucket[port], i_set_half[port]));
   end
 
   assign clear_plane = plane_decode(i_clear_valid, i_clear_class, i_clear_zone);
   assign clear_group = group_decode(group_of(i_clear_bucket));
-  assign clear_bit   = way_decode(offset_of(i_clear_bucket));
+  assign clear_bit   = leaf_decode(leaf_of(i_clear_bucket, i_clear_half));
 
   // Words of every plane
   plane_leaf_t   [NUM_PLANES-1:0] leaf_words;
@@ -206,14 +228,14 @@ module sqm_calendar
   plane_blocks_t [NUM_PLANES-1:0] block_words;
 
   // Read the word under the clear. Its summary bit stays set only when another
-  // bit of the word is left, and the search restores the bit only if it was set.
+  // half of the word is left, and the search restores the bit only if it was set.
   plane_leaf_t                    clear_plane_words;
-  way_word_t                      clear_word;
+  leaf_word_t                     clear_word;
   logic                           clear_keeps;
   logic                           clear_was_set;
 
   sqm_calendar_mux #(
-      .WIDTH     (NUM_GROUPS * WAYS),
+      .WIDTH     (NUM_GROUPS * LEAF_BITS),
       .NUM_INPUTS(NUM_PLANES),
       .SELECT_W  (PLANE_W)
   ) u_clear_plane_mux (
@@ -223,7 +245,7 @@ module sqm_calendar
   );
 
   sqm_calendar_mux #(
-      .WIDTH     (WAYS),
+      .WIDTH     (LEAF_BITS),
       .NUM_INPUTS(NUM_GROUPS),
       .SELECT_W  (GROUP_W)
   ) u_clear_word_mux (
@@ -266,10 +288,10 @@ module sqm_calendar
   // Probe and class status
   for (genvar port = 0; port < NUM_PROBE_PORTS; port++) begin : g_probe
     plane_leaf_t plane_words;
-    way_word_t   probe_word;
+    leaf_word_t  probe_word;
 
     sqm_calendar_mux #(
-        .WIDTH     (NUM_GROUPS * WAYS),
+        .WIDTH     (NUM_GROUPS * LEAF_BITS),
         .NUM_INPUTS(NUM_PLANES),
         .SELECT_W  (PLANE_W)
     ) u_plane_mux (
@@ -279,7 +301,7 @@ module sqm_calendar
     );
 
     sqm_calendar_mux #(
-        .WIDTH     (WAYS),
+        .WIDTH     (LEAF_BITS),
         .NUM_INPUTS(NUM_GROUPS),
         .SELECT_W  (GROUP_W)
     ) u_word_mux (
@@ -288,7 +310,7 @@ module sqm_calendar
         .o_data  (probe_word)
     );
 
-    assign o_probe_set[port] = probe_word[offset_of(i_probe_bucket[port])];
+    assign o_probe_set[port] = probe_word[leaf_of(i_probe_bucket[port], i_probe_half[port])];
   end
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_nonempty
@@ -300,28 +322,30 @@ module sqm_calendar
   plane_t     start_plane;
   plane_t     other_plane;
   group_t     start_group;
-  way_t       start_offset;
+  leaf_t      start_leaf;
   block_t     start_block;
   pos_t       start_pos;
 
   assign search_class = class_idx_t'(i_search_class);
-  assign start_plane  = {search_class, i_search_start_zone};
-  assign other_plane  = {search_class, !i_search_start_zone};
-  assign start_group  = group_of(i_search_start_bucket);
-  assign start_offset = offset_of(i_search_start_bucket);
-  assign start_block  = block_of(start_group);
-  assign start_pos    = position(i_search_cur_zone, i_search_start_zone, i_search_start_bucket);
+  assign start_plane = {search_class, i_search_start_zone};
+  assign other_plane = {search_class, !i_search_start_zone};
+  assign start_group = group_of(i_search_start_bucket);
+  assign start_leaf = leaf_of(i_search_start_bucket, i_search_start_half);
+  assign start_block = block_of(start_group);
+  assign start_pos = position(
+      i_search_cur_zone, i_search_start_zone, i_search_start_bucket, i_search_start_half
+  );
 
   // Select the words of the searched class and zones
   plane_leaf_t   start_plane_words;
-  way_word_t     start_bits;
+  leaf_word_t    start_bits;
   plane_groups_t start_plane_groups;
   plane_groups_t other_plane_groups;
   plane_blocks_t start_plane_blocks;
   plane_blocks_t other_plane_blocks;
 
   sqm_calendar_mux #(
-      .WIDTH     (NUM_GROUPS * WAYS),
+      .WIDTH     (NUM_GROUPS * LEAF_BITS),
       .NUM_INPUTS(NUM_PLANES),
       .SELECT_W  (PLANE_W)
   ) u_start_plane_mux (
@@ -331,7 +355,7 @@ module sqm_calendar
   );
 
   sqm_calendar_mux #(
-      .WIDTH     (WAYS),
+      .WIDTH     (LEAF_BITS),
       .NUM_INPUTS(NUM_GROUPS),
       .SELECT_W  (GROUP_W)
   ) u_start_word_mux (
@@ -380,11 +404,11 @@ module sqm_calendar
       .o_data  (other_plane_blocks)
   );
 
-  // Mask the start bucket within its group
-  way_word_t start_word;
-  logic      start_hit;
+  // Mask the start half within its group
+  leaf_word_t start_word;
+  logic       start_hit;
 
-  assign start_word = start_bits & mask_from(start_offset);
+  assign start_word = start_bits & mask_from(start_leaf);
   assign start_hit  = |start_word;
 
   // Mask the start group within its block
@@ -487,7 +511,8 @@ module sqm_calendar
     pick_t issue_candidate[NUM_CANDIDATES];
     issue_candidate[NUM_SET_PORTS] = '0;
     for (int port = 0; port < NUM_SET_PORTS; port++) begin
-      issue_candidate[port].pos = position(i_search_cur_zone, i_set_zone[port], i_set_bucket[port]);
+      issue_candidate[port].pos =
+          position(i_search_cur_zone, i_set_zone[port], i_set_bucket[port], i_set_half[port]);
       issue_candidate[port].valid = i_set_valid[port] &&
           (class_idx_t'(i_set_class[port]) == search_class) &&
           (issue_candidate[port].pos >= start_pos);
@@ -503,11 +528,12 @@ module sqm_calendar
   logic                          locate_found_r;
   logic                          locate_zone_r;
   group_t                        locate_group_r;
-  way_word_t                     locate_mask_r;
+  leaf_word_t                    locate_mask_r;
   pick_t                         locate_set_pick_r;
   logic                          locate_clear_valid_r;
   logic                          locate_clear_zone_r;
   logic       [    BUCKET_W-1:0] locate_clear_bucket_r;
+  logic                          locate_clear_half_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -526,11 +552,12 @@ module sqm_calendar
       locate_found_r        <= locate_found;
       locate_zone_r         <= locate_zone;
       locate_group_r        <= locate_group;
-      locate_mask_r         <= start_hit ? mask_from(start_offset) : '1;
+      locate_mask_r         <= start_hit ? mask_from(start_leaf) : '1;
       locate_set_pick_r     <= issue_set_pick;
       locate_clear_valid_r  <= clear_in_class;
       locate_clear_zone_r   <= i_clear_zone;
       locate_clear_bucket_r <= i_clear_bucket;
+      locate_clear_half_r   <= i_clear_half;
     end
   end
 
@@ -542,10 +569,10 @@ module sqm_calendar
   // Read the located word from the bitmap, which holds the sets of the locate
   // cycle already
   plane_leaf_t locate_plane_words;
-  way_word_t   locate_bits;
+  leaf_word_t  locate_bits;
 
   sqm_calendar_mux #(
-      .WIDTH     (NUM_GROUPS * WAYS),
+      .WIDTH     (NUM_GROUPS * LEAF_BITS),
       .NUM_INPUTS(NUM_PLANES),
       .SELECT_W  (PLANE_W)
   ) u_locate_plane_mux (
@@ -555,7 +582,7 @@ module sqm_calendar
   );
 
   sqm_calendar_mux #(
-      .WIDTH     (WAYS),
+      .WIDTH     (LEAF_BITS),
       .NUM_INPUTS(NUM_GROUPS),
       .SELECT_W  (GROUP_W)
   ) u_locate_word_mux (
@@ -566,9 +593,9 @@ module sqm_calendar
 
   // Restore a bit cleared in the locate cycle, because the search must not see
   // that clear but the bitmap already has
-  group_t    restore_group;
-  logic      clear_restore;
-  way_word_t restore_bits;
+  group_t     restore_group;
+  logic       clear_restore;
+  leaf_word_t restore_bits;
 
   assign restore_group = group_of(locate_clear_bucket_r);
   assign clear_restore = locate_clear_valid_r && (locate_clear_zone_r == locate_zone_r) &&
@@ -577,7 +604,7 @@ module sqm_calendar
   always_comb begin
     restore_bits = '0;
     if (clear_restore) begin
-      restore_bits = way_decode(offset_of(locate_clear_bucket_r));
+      restore_bits = leaf_decode(leaf_of(locate_clear_bucket_r, locate_clear_half_r));
     end
   end
 
@@ -585,21 +612,22 @@ module sqm_calendar
   // merged into the word, and one before it competes with the set picked in
   // the locate cycle. That set is in the bitmap by now, so it competes only
   // when it lies before the located group.
-  pick_t     ahead_candidate[NUM_CANDIDATES];
-  way_word_t flight_bits;
+  pick_t      ahead_candidate[NUM_CANDIDATES];
+  leaf_word_t flight_bits;
 
   always_comb begin
     flight_bits = '0;
     for (int port = 0; port < NUM_SET_PORTS; port++) begin
       pos_t port_pos;
       logic port_class;
-      port_pos = position(locate_cur_zone_r, i_set_zone[port], i_set_bucket[port]);
+      port_pos =
+          position(locate_cur_zone_r, i_set_zone[port], i_set_bucket[port], i_set_half[port]);
       port_class = i_set_valid[port] && (class_idx_t'(i_set_class[port]) == locate_class_r);
       ahead_candidate[port].pos = port_pos;
       ahead_candidate[port].valid = port_class && (port_pos >= locate_start_pos_r) &&
           (!locate_found_r || (group_pos_of(port_pos) < locate_group_pos));
       if (port_class && (group_pos_of(port_pos) == locate_group_pos)) begin
-        flight_bits |= way_decode(offset_of(i_set_bucket[port]));
+        flight_bits |= leaf_decode(leaf_of(i_set_bucket[port], i_set_half[port]));
       end
     end
     ahead_candidate[NUM_SET_PORTS].pos = locate_set_pick_r.pos;
@@ -607,10 +635,10 @@ module sqm_calendar
         (!locate_found_r || (group_pos_of(locate_set_pick_r.pos) < locate_group_pos));
   end
 
-  // Find the first bit of the located word, unless a set lies before it
-  way_word_t resolve_word;
-  pick_t     ahead_pick;
-  pick_t     resolve_pick;
+  // Find the first half of the located word, unless a set lies before it
+  leaf_word_t resolve_word;
+  pick_t      ahead_pick;
+  pick_t      resolve_pick;
 
   assign resolve_word = (locate_bits | restore_bits | flight_bits) & locate_mask_r;
   assign ahead_pick   = earliest(ahead_candidate);
@@ -619,7 +647,7 @@ module sqm_calendar
     resolve_pick = ahead_pick;
     if (!ahead_pick.valid) begin
       resolve_pick.valid = locate_found_r;
-      resolve_pick.pos   = {locate_group_pos, first_set(resolve_word)};
+      resolve_pick.pos   = {locate_group_pos, first_set_leaf(resolve_word)};
     end
   end
 
@@ -634,8 +662,9 @@ module sqm_calendar
   always_ff @(posedge i_clk) begin
     if (locate_valid_r) begin
       o_result_found  <= resolve_pick.valid;
-      o_result_zone   <= resolve_pick.pos[BUCKET_W] ^ locate_cur_zone_r;
-      o_result_bucket <= resolve_pick.pos[BUCKET_W-1:0];
+      o_result_zone   <= resolve_pick.pos[BUCKET_W+1] ^ locate_cur_zone_r;
+      o_result_bucket <= resolve_pick.pos[BUCKET_W:1];
+      o_result_half   <= resolve_pick.pos[0];
       o_result_tag    <= locate_tag_r;
     end
   end
@@ -678,7 +707,11 @@ module sqm_calendar
   // Capture the bitmap of the searched class in zone order, with the sets
   // issued in the search cycle and the next one. A direct scan of it gives the
   // expected result.
-  localparam int unsigned ORDER_W = NUM_ZONES * BUCKETS_PER_ZONE;
+  localparam int unsigned ORDER_W = NUM_ZONES * BUCKETS_PER_ZONE * 2;
+
+  // The order vectors hold every half of both zones, 16,384 bits at full
+  // size, so their zero fills pass the replication limit of Verilator's lint.
+  /* verilator lint_off WIDTHCONCAT */
 
   logic [ORDER_W-1:0] issue_order;
   logic [ORDER_W-1:0] locate_order_r;
@@ -697,7 +730,8 @@ module sqm_calendar
     end
     for (int i = 0; i < NUM_SET_PORTS; i++) begin
       if (i_set_valid[i] && (i_set_class[i] == i_search_class)) begin
-        issue_order[position(i_search_cur_zone, i_set_zone[i], i_set_bucket[i])] = 1'b1;
+        issue_order[position(i_search_cur_zone, i_set_zone[i], i_set_bucket[i], i_set_half[i])] =
+            1'b1;
       end
     end
   end
@@ -706,7 +740,8 @@ module sqm_calendar
     locate_order_sets = locate_order_r;
     for (int i = 0; i < NUM_SET_PORTS; i++) begin
       if (i_set_valid[i] && (class_idx_t'(i_set_class[i]) == locate_class_r)) begin
-        locate_order_sets[position(locate_cur_zone_r, i_set_zone[i], i_set_bucket[i])] = 1'b1;
+        locate_order_sets[
+            position(locate_cur_zone_r, i_set_zone[i], i_set_bucket[i], i_set_half[i])] = 1'b1;
       end
     end
   end
@@ -728,7 +763,7 @@ module sqm_calendar
   logic [ORDER_W-1:0] result_before;
   pos_t               result_pos;
 
-  assign result_pos = {o_result_zone != result_cur_zone_r, o_result_bucket};
+  assign result_pos = {o_result_zone != result_cur_zone_r, o_result_bucket, o_result_half};
   assign result_candidates = result_order_r & ~((ORDER_W'(1) << result_start_pos_r) - 1'b1);
   assign result_first = result_candidates & (~result_candidates + 1'b1);
   assign result_onehot = ORDER_W'(1) << result_pos;
@@ -755,6 +790,7 @@ module sqm_calendar
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_result_valid |->
       (o_result_found ? (result_first == result_onehot) : (result_first == '0)));
+  /* verilator lint_on WIDTHCONCAT */
 
 `endif
 

@@ -5,6 +5,7 @@ module sqm_calendar_plane #(
     parameter  int unsigned GROUPS_PER_BLOCK = 16,
     parameter  int unsigned NUM_SET_PORTS    = 2,
     localparam int unsigned WAYS             = 16,
+    localparam int unsigned LEAF_BITS        = 2 * WAYS,
     localparam int unsigned NUM_BLOCKS       = NUM_GROUPS / GROUPS_PER_BLOCK,
     localparam int unsigned GROUP_W          = $clog2(NUM_GROUPS)
 ) (
@@ -13,19 +14,19 @@ module sqm_calendar_plane #(
 
     input logic                  i_set_hit  [NUM_SET_PORTS],
     input logic [NUM_GROUPS-1:0] i_set_group[NUM_SET_PORTS],
-    input logic [      WAYS-1:0] i_set_bit  [NUM_SET_PORTS],
+    input logic [ LEAF_BITS-1:0] i_set_bit  [NUM_SET_PORTS],
 
     input logic                  i_clear_hit,
     input logic [NUM_GROUPS-1:0] i_clear_group,
-    input logic [      WAYS-1:0] i_clear_bit,
+    input logic [ LEAF_BITS-1:0] i_clear_bit,
     input logic                  i_clear_keeps,
 
-    output logic [NUM_GROUPS-1:0][            WAYS-1:0] o_leaf_words,
+    output logic [NUM_GROUPS-1:0][       LEAF_BITS-1:0] o_leaf_words,
     output logic [NUM_BLOCKS-1:0][GROUPS_PER_BLOCK-1:0] o_group_words,
     output logic [NUM_BLOCKS-1:0]                       o_block_word
 );
 
-  typedef logic [WAYS-1:0] way_word_t;
+  typedef logic [LEAF_BITS-1:0] leaf_word_t;
   typedef logic [GROUP_W-1:0] group_t;
 
   // Decode the words that the ports write
@@ -44,8 +45,8 @@ module sqm_calendar_plane #(
   assign leaf_write = leaf_set | leaf_clear;
 
   // Apply the clear and set masks of the ports that hit one word
-  function automatic way_word_t leaf_next(input group_t group, input way_word_t word);
-    way_word_t result;
+  function automatic leaf_word_t leaf_next(input group_t group, input leaf_word_t word);
+    leaf_word_t result;
     result = leaf_clear[group] ? (word & ~i_clear_bit) : word;
     for (int port = 0; port < NUM_SET_PORTS; port++) begin
       if (i_set_hit[port] && i_set_group[port][group]) begin
@@ -57,7 +58,7 @@ module sqm_calendar_plane #(
 
   // Load each leaf word under its own enable. The loop keeps simulation cheap,
   // because a word is evaluated only when it is written.
-  logic [NUM_GROUPS-1:0][WAYS-1:0] leaf_r;
+  logic [NUM_GROUPS-1:0][LEAF_BITS-1:0] leaf_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -73,8 +74,8 @@ module sqm_calendar_plane #(
 
   assign o_leaf_words = leaf_r;
 
-  // Group summary bits. A cleared word keeps its bit only when the cleared
-  // word has another bit left, and a set to the same word wins.
+  // Group summary bits over both halves. A cleared word keeps its bit only when
+  // the cleared word has another bit left, and a set to the same word wins.
   logic [NUM_GROUPS-1:0] group_nxt;
   logic [NUM_GROUPS-1:0] group_r;
   logic [NUM_BLOCKS-1:0] group_write;

@@ -137,20 +137,24 @@ module sqm_departure
     output class_id_t                    o_set_class          [2],
     output logic                         o_set_zone           [2],
     output logic      [    BUCKET_W-1:0] o_set_bucket         [2],
+    output logic                         o_set_half           [2],
     output logic                         o_clear_valid,
     output class_id_t                    o_clear_class,
     output logic                         o_clear_zone,
     output logic      [    BUCKET_W-1:0] o_clear_bucket,
+    output logic                         o_clear_half,
     output logic                         o_search_valid,
     output class_id_t                    o_search_class,
     output logic                         o_search_cur_zone,
     output logic                         o_search_start_zone,
     output logic      [    BUCKET_W-1:0] o_search_start_bucket,
+    output logic                         o_search_start_half,
     output logic      [SEARCH_TAG_W-1:0] o_search_tag,
     input  logic                         i_result_valid,
     input  logic                         i_result_found,
     input  logic                         i_result_zone,
     input  logic      [    BUCKET_W-1:0] i_result_bucket,
+    input  logic                         i_result_half,
     // The tag carries the class in its low bits.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [SEARCH_TAG_W-1:0] i_result_tag,
@@ -158,6 +162,7 @@ module sqm_departure
     output class_id_t                    o_probe_class        [2],
     output logic                         o_probe_zone         [2],
     output logic      [    BUCKET_W-1:0] o_probe_bucket       [2],
+    output logic                         o_probe_half         [2],
     input  logic                         i_probe_set          [2],
 
     // Counters and status
@@ -167,7 +172,7 @@ module sqm_departure
 
   localparam int unsigned WINDOW_COUNT_W = $clog2(HEAD_WINDOW_DEPTH + 1);
   localparam int unsigned CLASS_COUNT_W = FLOW_W + 1;
-  localparam int unsigned REL_W = BUCKET_W + 1;
+  localparam int unsigned REL_W = BUCKET_W + 2;
 
   typedef logic [REL_W-1:0] rel_t;
   typedef logic [CLASS_COUNT_W-1:0] class_count_t;
@@ -443,11 +448,13 @@ module sqm_departure
       .o_search_cur_zone    (o_search_cur_zone),
       .o_search_start_zone  (o_search_start_zone),
       .o_search_start_bucket(o_search_start_bucket),
+      .o_search_start_half  (o_search_start_half),
       .o_search_tag         (o_search_tag),
       .o_search_grant       (search_grant),
       .i_result_valid       (i_result_valid),
       .i_result_zone        (i_result_zone),
       .i_result_bucket      (i_result_bucket),
+      .i_result_half        (i_result_half),
       .i_result_tag         (i_result_tag),
       .o_result_valid       (result_valid),
       .o_result_position    (result_position),
@@ -633,13 +640,16 @@ module sqm_departure
       .o_set_class        (o_set_class),
       .o_set_zone         (o_set_zone),
       .o_set_bucket       (o_set_bucket),
+      .o_set_half         (o_set_half),
       .o_clear_valid      (o_clear_valid),
       .o_clear_class      (o_clear_class),
       .o_clear_zone       (o_clear_zone),
       .o_clear_bucket     (o_clear_bucket),
+      .o_clear_half       (o_clear_half),
       .o_probe_class      (o_probe_class),
       .o_probe_zone       (o_probe_zone),
       .o_probe_bucket     (o_probe_bucket),
+      .o_probe_half       (o_probe_half),
       .i_probe_set        (i_probe_set),
       .i_last_rd_data     (i_last_rd_data),
       .i_wlast_rd_data    (i_wlast_rd_data),

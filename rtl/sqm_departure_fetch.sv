@@ -41,11 +41,13 @@ module sqm_departure_fetch
     output logic                         o_search_cur_zone,
     output logic                         o_search_start_zone,
     output logic      [    BUCKET_W-1:0] o_search_start_bucket,
+    output logic                         o_search_start_half,
     output logic      [SEARCH_TAG_W-1:0] o_search_tag,
     output logic                         o_search_grant       [NUM_CLASSES],
     input  logic                         i_result_valid,
     input  logic                         i_result_zone,
     input  logic      [    BUCKET_W-1:0] i_result_bucket,
+    input  logic                         i_result_half,
     // The tag carries the class in its low bits.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [SEARCH_TAG_W-1:0] i_result_tag,
@@ -184,14 +186,18 @@ module sqm_departure_fetch
     end
   end
 
-  assign o_fetch_any       = fetch_any;
-  assign o_fetch_class     = fetch_class;
-  assign o_fetch_flow      = fetch_flow;
-  assign o_fetch_position  = fetch_position;
+  assign o_fetch_any = fetch_any;
+  assign o_fetch_class = fetch_class;
+  assign o_fetch_flow = fetch_flow;
+  assign o_fetch_position = fetch_position;
 
   // Route the search result to its class
-  assign result_class      = class_id_t'(i_result_tag);
-  assign o_result_position = '{zone: i_result_zone, bucket: bucket_t'(i_result_bucket)};
+  assign result_class = class_id_t'(i_result_tag);
+  assign o_result_position = '{
+          zone: i_result_zone,
+          bucket: bucket_t'(i_result_bucket),
+          half: i_result_half
+      };
 
   always_comb begin
     result_taken = 1'b0;
@@ -213,11 +219,13 @@ module sqm_departure_fetch
     o_search_cur_zone     = 1'b0;
     o_search_start_zone   = 1'b0;
     o_search_start_bucket = '0;
+    o_search_start_half   = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (search_class == class_id_t'(c)) begin
         o_search_cur_zone     = i_zone[c];
         o_search_start_zone   = i_search_start[c].zone;
         o_search_start_bucket = i_search_start[c].bucket[BUCKET_W-1:0];
+        o_search_start_half   = i_search_start[c].half;
       end
     end
   end

@@ -40,10 +40,11 @@ package sqm_departure_pkg;
     desc_id_t head;
   } tq_entry_t;
 
-  // Calendar position of a finish time
+  // Calendar position of a finish time, in the order of zone, bucket and half
   typedef struct packed {
     logic    zone;
     bucket_t bucket;
+    logic    half;
   } position_t;
 
   // Head window entry
@@ -145,15 +146,17 @@ package sqm_departure_pkg;
     SCAN_FLIGHT  = 2'd2
   } scan_state_e;
 
-  // Bucket and zone of a finish time
+  // Zone, bucket and half of a finish time. The half is the bit below the
+  // bucket index, and a shift of zero has only the lower half.
   function automatic position_t position_of(input finish_t finish, input shift_t shift,
                                             input int unsigned bucket_w);
-    logic      [FIN_W:0] shifted;
-    position_t           position;
-    shifted         = {1'b0, finish} >> shift;
+    logic      [FIN_W+1:0] shifted;
+    position_t             position;
+    shifted         = {1'b0, finish, 1'b0} >> shift;
     position        = '0;
-    position.bucket = bucket_t'(shifted[BUCKET_MAX_W-1:0] & bucket_t'((1 << bucket_w) - 1));
-    position.zone   = shifted[bucket_w];
+    position.half   = shifted[0];
+    position.bucket = bucket_t'(shifted[BUCKET_MAX_W:1] & bucket_t'((1 << bucket_w) - 1));
+    position.zone   = shifted[bucket_w+1];
     return position;
   endfunction
 

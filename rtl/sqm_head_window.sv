@@ -75,7 +75,7 @@ module sqm_head_window
 );
 
   localparam int unsigned BUCKET_W = $clog2(BUCKETS_PER_ZONE);
-  localparam int unsigned REL_W = BUCKET_W + 1;
+  localparam int unsigned REL_W = BUCKET_W + 2;
   localparam int unsigned QUEUE_DEPTH = 2;
   localparam logic [BUCKET_W-1:0] LAST_BUCKET = BUCKET_W'(BUCKETS_PER_ZONE - 1);
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
@@ -112,21 +112,30 @@ module sqm_head_window
 
   // Order of a position in the zone order of the class
   function automatic rel_t rel(input position_t position, input logic zone);
-    return {position.zone != zone, position.bucket[BUCKET_W-1:0]};
+    return {position.zone != zone, position.bucket[BUCKET_W-1:0], position.half};
   endfunction
 
-  // Position after a bucket, or none past the end of the other zone
+  // Test for the upper half of the last bucket of a zone
+  // The helper takes the whole position and tests its bucket and half.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic zone_end(input position_t position);
+    return (position.bucket[BUCKET_W-1:0] == LAST_BUCKET) && position.half;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Position after a bucket half, or none past the end of the other zone
   function automatic logic next_exists(input position_t position, input logic zone);
-    return (position.bucket[BUCKET_W-1:0] != LAST_BUCKET) || (position.zone == zone);
+    return !zone_end(position) || (position.zone == zone);
   endfunction
 
   function automatic position_t next_position(input position_t position);
     position_t result;
-    result = position;
-    if (position.bucket[BUCKET_W-1:0] == LAST_BUCKET) begin
+    result      = position;
+    result.half = !position.half;
+    if (zone_end(position)) begin
       result.zone   = !position.zone;
       result.bucket = '0;
-    end else begin
+    end else if (position.half) begin
       result.bucket = position.bucket + 1'b1;
     end
     return result;
@@ -340,6 +349,8 @@ module sqm_head_window
           state.queue_position_1,
           position
         );
+        // Either half of the last bucket counts, because a search from the
+        // upper half of the other zone's last bucket ends without a wrap.
         if (state.scan == SCAN_FLIGHT) begin
           state.scan = SCAN_PENDING;
         end else if (known && (state.scan == SCAN_END) &&

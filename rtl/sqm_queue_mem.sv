@@ -127,8 +127,8 @@ module sqm_queue_mem
   localparam int unsigned DESC_W = $clog2(NUM_CELLS);
   localparam int unsigned BUCKET_W = $clog2(BUCKETS_PER_ZONE);
   localparam int unsigned CLASS_IDX_W = $clog2(NUM_CLASSES);
-  localparam int unsigned BUCKET_ADDR_W = CLASS_IDX_W + 1 + BUCKET_W;
-  localparam int unsigned BUCKET_DEPTH = NUM_CLASSES * 2 * BUCKETS_PER_ZONE;
+  localparam int unsigned BUCKET_ADDR_W = CLASS_IDX_W + 1 + BUCKET_W + 1;
+  localparam int unsigned BUCKET_DEPTH = NUM_CLASSES * 2 * BUCKETS_PER_ZONE * 2;
   localparam logic [SWEEP_W-1:0] LAST_SWEEP = SWEEP_W'(INIT_CYCLES - 1);
   localparam logic [DESC_W:0] ALL_FREE = (DESC_W + 1)'(NUM_CELLS);
 
@@ -189,12 +189,12 @@ module sqm_queue_mem
   desc_id_t                  free_wr_data;
   desc_id_t                  free_rd_data;
 
-  // Bucket table address
+  // Bucket table address, one word per half of a bucket
   // Class IDs above the build's classes never reach the tables.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic bucket_addr_t bucket_addr(input class_id_t class_id,
                                                input position_t position);
-    return {class_id[CLASS_IDX_W-1:0], position.zone, position.bucket[BUCKET_W-1:0]};
+    return {class_id[CLASS_IDX_W-1:0], position.zone, position.bucket[BUCKET_W-1:0], position.half};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -31,13 +31,16 @@ module sqm_walker
     output class_id_t                o_set_class   [2],
     output logic                     o_set_zone    [2],
     output logic      [BUCKET_W-1:0] o_set_bucket  [2],
+    output logic                     o_set_half    [2],
     output logic                     o_clear_valid,
     output class_id_t                o_clear_class,
     output logic                     o_clear_zone,
     output logic      [BUCKET_W-1:0] o_clear_bucket,
+    output logic                     o_clear_half,
     output class_id_t                o_probe_class [2],
     output logic                     o_probe_zone  [2],
     output logic      [BUCKET_W-1:0] o_probe_bucket[2],
+    output logic                     o_probe_half  [2],
     input  logic                     i_probe_set   [2],
 
     // Table writes of the inserts, in the next slot
@@ -113,14 +116,16 @@ module sqm_walker
       o_probe_class[n]  = ins_order[n].class_id;
       o_probe_zone[n]   = ins_order[n].position.zone;
       o_probe_bucket[n] = ins_order[n].position.bucket[BUCKET_W-1:0];
+      o_probe_half[n]   = ins_order[n].position.half;
       o_set_valid[n]    = i_phase_b && ins_order[n].valid;
       o_set_class[n]    = ins_order[n].class_id;
       o_set_zone[n]     = ins_order[n].position.zone;
       o_set_bucket[n]   = ins_order[n].position.bucket[BUCKET_W-1:0];
+      o_set_half[n]     = ins_order[n].position.half;
     end
   end
 
-  // Find the empty buckets, counting the removal and the earlier insert
+  // Find the empty bucket halves, counting the removal and the earlier insert
   always_comb begin
     ins = ins_order;
     for (int n = 0; n < 2; n++) begin
@@ -140,6 +145,7 @@ module sqm_walker
   assign o_clear_class  = i_removal_class;
   assign o_clear_zone   = i_removal_position.zone;
   assign o_clear_bucket = i_removal_position.bucket[BUCKET_W-1:0];
+  assign o_clear_half   = i_removal_position.half;
 
   // Keep the inserts for their table writes in the next slot
   always_ff @(posedge i_clk) begin

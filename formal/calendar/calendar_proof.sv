@@ -16,26 +16,31 @@ module calendar_proof
     input logic [2*CLASS_IDX_W-1:0] set_class,
     input logic [              1:0] set_zone,
     input logic [   2*BUCKET_W-1:0] set_bucket,
+    input logic [              1:0] set_half,
 
     input logic                   clear_valid,
     input logic [CLASS_IDX_W-1:0] clear_class,
     input logic                   clear_zone,
     input logic [   BUCKET_W-1:0] clear_bucket,
+    input logic                   clear_half,
 
     input logic                   search_valid,
     input logic [CLASS_IDX_W-1:0] search_class,
     input logic                   search_cur_zone,
     input logic                   search_start_zone,
     input logic [   BUCKET_W-1:0] search_start_bucket,
+    input logic                   search_start_half,
     input logic [      TAG_W-1:0] search_tag,
 
     input logic [2*CLASS_IDX_W-1:0] probe_class,
     input logic [              1:0] probe_zone,
-    input logic [   2*BUCKET_W-1:0] probe_bucket
+    input logic [   2*BUCKET_W-1:0] probe_bucket,
+    input logic [              1:0] probe_half
 );
 
-  localparam int unsigned ORDER_W = 2 * BUCKETS_PER_ZONE;
-  localparam int unsigned POS_W = BUCKET_W + 1;
+  localparam int unsigned ZONE_POSITIONS = 2 * BUCKETS_PER_ZONE;
+  localparam int unsigned ORDER_W = 2 * ZONE_POSITIONS;
+  localparam int unsigned POS_W = BUCKET_W + 2;
 
   typedef logic [ORDER_W-1:0] order_t;
 
@@ -44,14 +49,17 @@ module calendar_proof
   class_id_t                   dut_set_class   [2];
   logic                        dut_set_zone    [2];
   logic      [   BUCKET_W-1:0] dut_set_bucket  [2];
+  logic                        dut_set_half    [2];
   class_id_t                   dut_probe_class [2];
   logic                        dut_probe_zone  [2];
   logic      [   BUCKET_W-1:0] dut_probe_bucket[2];
+  logic                        dut_probe_half  [2];
   logic                        probe_set       [2];
   logic                        result_valid;
   logic                        result_found;
   logic                        result_zone;
   logic      [   BUCKET_W-1:0] result_bucket;
+  logic                        result_half;
   logic      [      TAG_W-1:0] result_tag;
   logic      [NUM_CLASSES-1:0] nonempty;
 
@@ -60,9 +68,11 @@ module calendar_proof
     assign dut_set_class[i]    = class_id_t'(set_class[i*CLASS_IDX_W+:CLASS_IDX_W]);
     assign dut_set_zone[i]     = set_zone[i];
     assign dut_set_bucket[i]   = set_bucket[i*BUCKET_W+:BUCKET_W];
+    assign dut_set_half[i]     = set_half[i];
     assign dut_probe_class[i]  = class_id_t'(probe_class[i*CLASS_IDX_W+:CLASS_IDX_W]);
     assign dut_probe_zone[i]   = probe_zone[i];
     assign dut_probe_bucket[i] = probe_bucket[i*BUCKET_W+:BUCKET_W];
+    assign dut_probe_half[i]   = probe_half[i];
   end
 
   sqm_calendar #(
@@ -76,24 +86,29 @@ module calendar_proof
       .i_set_class          (dut_set_class),
       .i_set_zone           (dut_set_zone),
       .i_set_bucket         (dut_set_bucket),
+      .i_set_half           (dut_set_half),
       .i_clear_valid        (clear_valid),
       .i_clear_class        (class_id_t'(clear_class)),
       .i_clear_zone         (clear_zone),
       .i_clear_bucket       (clear_bucket),
+      .i_clear_half         (clear_half),
       .i_search_valid       (search_valid),
       .i_search_class       (class_id_t'(search_class)),
       .i_search_cur_zone    (search_cur_zone),
       .i_search_start_zone  (search_start_zone),
       .i_search_start_bucket(search_start_bucket),
+      .i_search_start_half  (search_start_half),
       .i_search_tag         (search_tag),
       .o_result_valid       (result_valid),
       .o_result_found       (result_found),
       .o_result_zone        (result_zone),
       .o_result_bucket      (result_bucket),
+      .o_result_half        (result_half),
       .o_result_tag         (result_tag),
       .i_probe_class        (dut_probe_class),
       .i_probe_zone         (dut_probe_zone),
       .i_probe_bucket       (dut_probe_bucket),
+      .i_probe_half         (dut_probe_half),
       .o_probe_set          (probe_set),
       .o_nonempty           (nonempty)
   );
@@ -111,19 +126,19 @@ module calendar_proof
     end
   end
 
-  // Reference bitmap, one bit per zone * B + bucket
+  // Reference bitmap, one bit per zone * 2B + 2 * bucket + half
   order_t ref_bits[NUM_CLASSES];
   order_t ref_next[NUM_CLASSES];
 
   always_comb begin
     ref_next = ref_bits;
     if (clear_valid) begin
-      ref_next[clear_class][{clear_zone, clear_bucket}] = 1'b0;
+      ref_next[clear_class][{clear_zone, clear_bucket, clear_half}] = 1'b0;
     end
     for (int i = 0; i < 2; i++) begin
       if (set_valid[i]) begin
         ref_next[set_class[i*CLASS_IDX_W+:CLASS_IDX_W]][{
-          set_zone[i], set_bucket[i*BUCKET_W+:BUCKET_W]
+          set_zone[i], set_bucket[i*BUCKET_W+:BUCKET_W], set_half[i]
         }] = 1'b1;
       end
     end
@@ -144,7 +159,7 @@ module calendar_proof
     bits = '0;
     for (int i = 0; i < 2; i++) begin
       if (set_valid[i] && (set_class[i*CLASS_IDX_W+:CLASS_IDX_W] == class_id)) begin
-        bits[{set_zone[i]!=cur_zone, set_bucket[i*BUCKET_W+:BUCKET_W]}] = 1'b1;
+        bits[{set_zone[i]!=cur_zone, set_bucket[i*BUCKET_W+:BUCKET_W], set_half[i]}] = 1'b1;
       end
     end
     return bits;
@@ -165,21 +180,21 @@ module calendar_proof
   order_t                   issue_order;
 
   assign issue_order = search_cur_zone ?
-      {ref_bits[search_class][BUCKETS_PER_ZONE-1:0], ref_bits[search_class][ORDER_W-1:BUCKETS_PER_ZONE]} :
+      {ref_bits[search_class][ZONE_POSITIONS-1:0], ref_bits[search_class][ORDER_W-1:ZONE_POSITIONS]} :
       ref_bits[search_class];
 
   always_ff @(posedge clk) begin
-    locate_valid        <= rst_n && search_valid;
-    locate_class        <= search_class;
-    locate_cur_zone     <= search_cur_zone;
-    locate_start        <= {search_start_zone != search_cur_zone, search_start_bucket};
-    locate_tag          <= search_tag;
-    locate_bits         <= issue_order | class_sets(search_class, search_cur_zone);
-    result_expected     <= rst_n && locate_valid;
-    result_cur_zone     <= locate_cur_zone;
-    result_start        <= locate_start;
+    locate_valid <= rst_n && search_valid;
+    locate_class <= search_class;
+    locate_cur_zone <= search_cur_zone;
+    locate_start <= {search_start_zone != search_cur_zone, search_start_bucket, search_start_half};
+    locate_tag <= search_tag;
+    locate_bits <= issue_order | class_sets(search_class, search_cur_zone);
+    result_expected <= rst_n && locate_valid;
+    result_cur_zone <= locate_cur_zone;
+    result_start <= locate_start;
     result_expected_tag <= locate_tag;
-    result_bits         <= locate_bits | class_sets(locate_class, locate_cur_zone);
+    result_bits <= locate_bits | class_sets(locate_class, locate_cur_zone);
   end
 
   // Scan directly for the first set position at or after the start
@@ -205,8 +220,9 @@ module calendar_proof
         assert (result_found == scan_found);
         assert (result_tag == result_expected_tag);
         if (scan_found) begin
-          assert (result_zone == (scan_pos[BUCKET_W] ^ result_cur_zone));
-          assert (result_bucket == scan_pos[BUCKET_W-1:0]);
+          assert (result_zone == (scan_pos[BUCKET_W+1] ^ result_cur_zone));
+          assert (result_bucket == scan_pos[BUCKET_W:1]);
+          assert (result_half == scan_pos[0]);
         end
       end
     end
@@ -218,7 +234,7 @@ module calendar_proof
       for (int c = 0; c < NUM_CLASSES; c++) begin
         for (int z = 0; z < 2; z++) begin
           for (int g = 0; g < BUCKETS_PER_ZONE / 16; g++) begin
-            assert (u_calendar.leaf_words[c*2+z][g] == ref_bits[c][z*BUCKETS_PER_ZONE+g*16+:16]);
+            assert (u_calendar.leaf_words[c*2+z][g] == ref_bits[c][z*ZONE_POSITIONS+g*32+:32]);
             assert (u_calendar.group_words[c*2+z][0][g] == (|u_calendar.leaf_words[c*2+z][g]));
           end
           assert (u_calendar.block_words[c*2+z] == (|u_calendar.group_words[c*2+z][0]));
@@ -227,7 +243,7 @@ module calendar_proof
       end
       for (int i = 0; i < 2; i++) begin
         assert (probe_set[i] == ref_bits[probe_class[i*CLASS_IDX_W+:CLASS_IDX_W]][{
-          probe_zone[i], probe_bucket[i*BUCKET_W+:BUCKET_W]
+          probe_zone[i], probe_bucket[i*BUCKET_W+:BUCKET_W], probe_half[i]
         }]);
       end
     end
