@@ -9,7 +9,8 @@ module tb_calendar
 
   localparam int unsigned BUCKET_W = $clog2(BUCKETS_PER_ZONE);
   localparam int unsigned SEARCH_TAG_W = 8;
-  localparam int unsigned ORDER_W = 2 * BUCKETS_PER_ZONE;
+  localparam int unsigned ZONE_POSITIONS = 2 * BUCKETS_PER_ZONE;
+  localparam int unsigned ORDER_W = 2 * ZONE_POSITIONS;
   localparam int unsigned PHASE_CYCLES = 1500;
 
   typedef bit [ORDER_W-1:0] order_t;
@@ -21,6 +22,7 @@ module tb_calendar
     bit          cur_zone;
     bit          start_zone;
     bucket_t     start_bucket;
+    bit          start_half;
     bit [7:0]    tag;
     order_t      issue_bits;
     order_t      flight_bits;
@@ -28,6 +30,7 @@ module tb_calendar
     int unsigned issue_clear_pos;
     bit          flight_clear;
     int unsigned flight_clear_pos;
+    order_t      cleared_other;
   } search_t;
 
   // Start position kinds
@@ -62,6 +65,21 @@ module tb_calendar
     NUM_RACE_KINDS
   } race_kind_e;
 
+  // Operations on the two halves of a bucket
+  typedef enum int unsigned {
+    HALF_SET_LOWER,
+    HALF_SET_UPPER,
+    HALF_CLEAR_LOWER,
+    HALF_CLEAR_UPPER,
+    HALF_CLEAR_KEEPS_OTHER,
+    HALF_START_UPPER,
+    HALF_START_UPPER_SKIPS_LOWER,
+    HALF_HIT_UPPER,
+    HALF_HIT_LOWER_BEFORE_UPPER,
+    HALF_HIT_AFTER_OTHER_CLEARED,
+    NUM_HALF_KINDS
+  } half_kind_e;
+
   // Occupancy of the two zones at a search
   typedef enum int unsigned {
     ZONES_BOTH_EMPTY,
@@ -78,6 +96,7 @@ module tb_calendar
     PHASE_ONE_ZONE,
     PHASE_DRAIN,
     PHASE_CLUSTER,
+    PHASE_HALVES,
     NUM_PHASES
   } phase_e;
 
@@ -87,24 +106,29 @@ module tb_calendar
   class_id_t                    set_class           [2];
   logic                         set_zone            [2];
   logic      [    BUCKET_W-1:0] set_bucket          [2];
+  logic                         set_half            [2];
   logic                         clear_valid;
   class_id_t                    clear_class;
   logic                         clear_zone;
   logic      [    BUCKET_W-1:0] clear_bucket;
+  logic                         clear_half;
   logic                         search_valid;
   class_id_t                    search_class;
   logic                         search_cur_zone;
   logic                         search_start_zone;
   logic      [    BUCKET_W-1:0] search_start_bucket;
+  logic                         search_start_half;
   logic      [SEARCH_TAG_W-1:0] search_tag;
   logic                         result_valid;
   logic                         result_found;
   logic                         result_zone;
   logic      [    BUCKET_W-1:0] result_bucket;
+  logic                         result_half;
   logic      [SEARCH_TAG_W-1:0] result_tag;
   class_id_t                    probe_class         [2];
   logic                         probe_zone          [2];
   logic      [    BUCKET_W-1:0] probe_bucket        [2];
+  logic                         probe_half          [2];
   logic                         probe_set           [2];
   logic      [ NUM_CLASSES-1:0] nonempty;
 
@@ -119,30 +143,36 @@ module tb_calendar
       .i_set_class          (set_class),
       .i_set_zone           (set_zone),
       .i_set_bucket         (set_bucket),
+      .i_set_half           (set_half),
       .i_clear_valid        (clear_valid),
       .i_clear_class        (clear_class),
       .i_clear_zone         (clear_zone),
       .i_clear_bucket       (clear_bucket),
+      .i_clear_half         (clear_half),
       .i_search_valid       (search_valid),
       .i_search_class       (search_class),
       .i_search_cur_zone    (search_cur_zone),
       .i_search_start_zone  (search_start_zone),
       .i_search_start_bucket(search_start_bucket),
+      .i_search_start_half  (search_start_half),
       .i_search_tag         (search_tag),
       .o_result_valid       (result_valid),
       .o_result_found       (result_found),
       .o_result_zone        (result_zone),
       .o_result_bucket      (result_bucket),
+      .o_result_half        (result_half),
       .o_result_tag         (result_tag),
       .i_probe_class        (probe_class),
       .i_probe_zone         (probe_zone),
       .i_probe_bucket       (probe_bucket),
+      .i_probe_half         (probe_half),
       .o_probe_set          (probe_set),
       .o_nonempty           (nonempty)
   );
 
-  // Reference state: one bit per (class, zone * B + bucket)
+  // Reference state: one bit per (class, zone * 2B + 2 * bucket + half)
   order_t      model_bits   [    NUM_CLASSES];
+  order_t      cleared_bits [    NUM_CLASSES];
   search_t     pending      [              $];
   int unsigned cycle;
   int unsigned passed;
@@ -151,6 +181,7 @@ module tb_calendar
   int unsigned hit_seen     [  NUM_HIT_KINDS];
   int unsigned zone_seen    [ NUM_ZONE_KINDS];
   int unsigned race_seen    [ NUM_RACE_KINDS];
+  int unsigned half_seen    [ NUM_HALF_KINDS];
   int unsigned race_state;
   int unsigned hot_class;
   bit          hot_zone;
@@ -158,6 +189,8 @@ module tb_calendar
   int unsigned recent_class [              $];
   bit          recent_zone  [              $];
   bucket_t     recent_bucket[              $];
+  bit          recent_half  [              $];
+  bucket_t     hot_bucket;
   int unsigned resets_done;
 
   initial begin
@@ -177,21 +210,29 @@ module tb_calendar
     end
   endtask
 
-  function automatic int unsigned abs_index(input bit zone, input bucket_t bucket);
-    return int'(zone) * BUCKETS_PER_ZONE + int'(bucket);
+  function automatic int unsigned abs_index(input bit zone, input bucket_t bucket, input bit half);
+    return int'(zone) * ZONE_POSITIONS + 2 * int'(bucket) + int'(half);
   endfunction
 
   function automatic int unsigned order_index(input bit cur_zone, input bit zone,
-                                              input bucket_t bucket);
-    return abs_index(zone != cur_zone, bucket);
+                                              input bucket_t bucket, input bit half);
+    return abs_index(zone != cur_zone, bucket, half);
   endfunction
+
+  // Split an order index into zone, bucket and half
+  task automatic split_index(input int unsigned index, input bit cur_zone, output bit zone,
+                             output bucket_t bucket, output bit half);
+    zone   = (index >= ZONE_POSITIONS) ? !cur_zone : cur_zone;
+    bucket = bucket_t'((index % ZONE_POSITIONS) / 2);
+    half   = 1'(index % 2);
+  endtask
 
   // Zone order of a class bitmap for a current zone
   function automatic order_t zone_order(input order_t bits, input bit cur_zone);
     if (!cur_zone) begin
       return bits;
     end
-    return {bits[BUCKETS_PER_ZONE-1:0], bits[ORDER_W-1:BUCKETS_PER_ZONE]};
+    return {bits[ZONE_POSITIONS-1:0], bits[ORDER_W-1:ZONE_POSITIONS]};
   endfunction
 
   // Sets on the ports of one class in zone order
@@ -200,7 +241,7 @@ module tb_calendar
     bits = '0;
     for (int s = 0; s < 2; s++) begin
       if (set_valid[s] && (int'(set_class[s]) == class_id)) begin
-        bits[order_index(cur_zone, set_zone[s], set_bucket[s])] = 1'b1;
+        bits[order_index(cur_zone, set_zone[s], set_bucket[s], set_half[s])] = 1'b1;
       end
     end
     return bits;
@@ -220,17 +261,16 @@ module tb_calendar
   endfunction
 
   function automatic int unsigned start_of(input search_t search);
-    return order_index(search.cur_zone, search.start_zone, search.start_bucket);
+    return order_index(search.cur_zone, search.start_zone, search.start_bucket, search.start_half);
   endfunction
 
   // Aim the clear at the bucket that a search returns if nothing changes
   task automatic race_clear(input search_t search, input order_t bits);
     int unsigned first_pos;
     if (first_from(bits, start_of(search), first_pos)) begin
-      clear_valid  = 1'b1;
-      clear_class  = class_id_t'(search.class_id);
-      clear_zone   = (first_pos >= BUCKETS_PER_ZONE) ? !search.cur_zone : search.cur_zone;
-      clear_bucket = bucket_t'(first_pos % BUCKETS_PER_ZONE);
+      clear_valid = 1'b1;
+      clear_class = class_id_t'(search.class_id);
+      split_index(first_pos, search.cur_zone, clear_zone, clear_bucket, clear_half);
     end
   endtask
 
@@ -238,14 +278,21 @@ module tb_calendar
     return bucket_t'($urandom);
   endfunction
 
-  // Pick a bucket for a set or clear in the current phase
-  task automatic pick_target(output int unsigned class_id, output bit zone, output bucket_t bucket);
+  // Pick a bucket half for a set or clear in the current phase
+  task automatic pick_target(output int unsigned class_id, output bit zone, output bucket_t bucket,
+                             output bit half);
     int unsigned roll;
     roll = $urandom_range(0, 99);
     class_id = (roll < 70) ? hot_class : $urandom_range(0, NUM_CLASSES - 1);
     zone = (phase == PHASE_ONE_ZONE) ? hot_zone : 1'($urandom);
+    half = 1'($urandom);
     case (phase)
       PHASE_CLUSTER: bucket = bucket_t'(($urandom_range(0, 3) * 256) + $urandom_range(0, 40));
+      PHASE_HALVES: begin
+        class_id = (roll < 90) ? hot_class : class_id;
+        zone     = (roll < 80) ? hot_zone : zone;
+        bucket   = hot_bucket + bucket_t'($urandom_range(0, 2));
+      end
       PHASE_SPARSE, PHASE_ONE_ZONE: bucket = random_bucket();
       default: begin
         if ((roll % 4) == 0) begin
@@ -260,8 +307,10 @@ module tb_calendar
   endtask
 
   // Pick a start position of a given kind
-  task automatic pick_start(input int unsigned kind, output bit zone, output bucket_t bucket);
+  task automatic pick_start(input int unsigned kind, output bit zone, output bucket_t bucket,
+                            output bit half);
     zone = 1'($urandom);
+    half = 1'($urandom);
     case (kind)
       START_ZERO: bucket = '0;
       START_GROUP_END: bucket = bucket_t'({$urandom} | 32'hF);
@@ -273,12 +322,16 @@ module tb_calendar
           pick   = $urandom_range(0, recent_class.size() - 1);
           zone   = recent_zone[pick];
           bucket = recent_bucket[pick] + bucket_t'($urandom_range(0, 4)) - bucket_t'(2);
+          half   = ($urandom_range(0, 1) == 0) ? recent_half[pick] : half;
         end else begin
           bucket = random_bucket();
         end
       end
       default: bucket = random_bucket();
     endcase
+    if ((phase == PHASE_HALVES) && ($urandom_range(0, 3) != 0)) begin
+      bucket = hot_bucket + bucket_t'($urandom_range(0, 2));
+    end
   endtask
 
   // Draw from a generator of its own, so that the races leave the other
@@ -298,6 +351,7 @@ module tb_calendar
     int unsigned class_id;
     bit          zone;
     bucket_t     bucket;
+    bit          half;
     case (phase)
       PHASE_FILL: begin
         set_rate   = 60;
@@ -307,7 +361,7 @@ module tb_calendar
         set_rate   = 2;
         clear_rate = 95;
       end
-      PHASE_CLUSTER: begin
+      PHASE_CLUSTER, PHASE_HALVES: begin
         set_rate   = 40;
         clear_rate = 40;
       end
@@ -318,16 +372,18 @@ module tb_calendar
     endcase
 
     for (int i = 0; i < 2; i++) begin
-      pick_target(class_id, zone, bucket);
+      pick_target(class_id, zone, bucket, half);
       set_valid[i]  = ($urandom_range(0, 99) < set_rate);
       set_class[i]  = class_id_t'(class_id);
       set_zone[i]   = zone;
       set_bucket[i] = bucket;
+      set_half[i]   = half;
     end
     if ($urandom_range(0, 7) == 0) begin
       set_class[1]  = set_class[0];
       set_zone[1]   = set_zone[0];
       set_bucket[1] = set_bucket[0];
+      set_half[1]   = ($urandom_range(0, 1) == 0) ? set_half[0] : !set_half[0];
     end
 
     clear_valid = ($urandom_range(0, 99) < clear_rate);
@@ -335,16 +391,19 @@ module tb_calendar
       clear_class  = class_id_t'(recent_class.pop_front());
       clear_zone   = recent_zone.pop_front();
       clear_bucket = recent_bucket.pop_front();
+      clear_half   = recent_half.pop_front();
     end else begin
-      pick_target(class_id, zone, bucket);
+      pick_target(class_id, zone, bucket, half);
       clear_class  = class_id_t'(class_id);
       clear_zone   = zone;
       clear_bucket = bucket;
+      clear_half   = half;
     end
     if ($urandom_range(0, 15) == 0) begin
       clear_class  = set_class[0];
       clear_zone   = set_zone[0];
       clear_bucket = set_bucket[0];
+      clear_half   = ($urandom_range(0, 1) == 0) ? set_half[0] : !set_half[0];
     end
 
     search_valid = ($urandom_range(0, 9) != 0);
@@ -355,12 +414,13 @@ module tb_calendar
     begin
       int unsigned kind;
       kind = $urandom_range(0, NUM_START_KINDS - 1);
-      pick_start(kind, zone, bucket);
+      pick_start(kind, zone, bucket, half);
       if ($urandom_range(0, 9) < 7) begin
         zone = search_cur_zone;
       end
       search_start_zone   = zone;
       search_start_bucket = bucket;
+      search_start_half   = half;
       if (search_valid) begin
         start_seen[kind]++;
       end
@@ -372,6 +432,7 @@ module tb_calendar
       set_class[0]  = search_class;
       set_zone[0]   = search_start_zone;
       set_bucket[0] = search_start_bucket + bucket_t'($urandom_range(0, 20));
+      set_half[0]   = 1'($urandom);
     end
 
     // Aim some clears at the buckets that the searches are about to find
@@ -380,11 +441,13 @@ module tb_calendar
       clear_class  = search_class;
       clear_zone   = ($urandom_range(0, 1) == 0) ? search_start_zone : !search_start_zone;
       clear_bucket = search_start_bucket + bucket_t'($urandom_range(0, 40));
+      clear_half   = 1'($urandom);
     end else if ((pending.size() > 0) && ($urandom_range(0, 7) == 0)) begin
       clear_valid  = 1'b1;
       clear_class  = class_id_t'(pending[pending.size()-1].class_id);
       clear_zone   = pending[pending.size()-1].start_zone;
       clear_bucket = pending[pending.size()-1].start_bucket + bucket_t'($urandom_range(0, 40));
+      clear_half   = 1'($urandom);
     end
 
     if ((pending.size() > 0) && ($urandom_range(0, 5) == 0)) begin
@@ -392,6 +455,7 @@ module tb_calendar
       set_class[1]  = class_id_t'(pending[pending.size()-1].class_id);
       set_zone[1]   = pending[pending.size()-1].start_zone;
       set_bucket[1] = pending[pending.size()-1].start_bucket + bucket_t'($urandom_range(0, 20));
+      set_half[1]   = 1'($urandom);
     end
 
     // Race a clear against the result of the new search or of the one in flight
@@ -403,6 +467,7 @@ module tb_calendar
       search.cur_zone = search_cur_zone;
       search.start_zone = search_start_zone;
       search.start_bucket = search_start_bucket;
+      search.start_half = search_start_half;
       bits = zone_order(model_bits[search.class_id], search.cur_zone);
       race_clear(search, bits | port_sets(search.class_id, search.cur_zone));
     end else if ((pending.size() > 0) && (race_roll == 1)) begin
@@ -422,10 +487,12 @@ module tb_calendar
         probe_class[i] = class_id_t'(recent_class[pick]);
         probe_zone[i] = recent_zone[pick];
         probe_bucket[i] = recent_bucket[pick];
+        probe_half[i] = ($urandom_range(0, 1) == 0) ? recent_half[pick] : !recent_half[pick];
       end else begin
         probe_class[i]  = class_id_t'(class_id);
         probe_zone[i]   = 1'($urandom);
         probe_bucket[i] = random_bucket();
+        probe_half[i]   = 1'($urandom);
       end
     end
   endtask
@@ -442,28 +509,47 @@ module tb_calendar
     start_pos = start_of(search);
     found = first_from(bits, start_pos, first_pos);
 
+    // Count the half cases of the search
+    if (search.start_half) begin
+      half_seen[HALF_START_UPPER]++;
+      if (bits[start_pos-1]) begin
+        half_seen[HALF_START_UPPER_SKIPS_LOWER]++;
+      end
+    end
+
     if (found) begin
       bit      zone;
       bucket_t bucket;
-      zone   = (first_pos >= BUCKETS_PER_ZONE) ? !search.cur_zone : search.cur_zone;
-      bucket = bucket_t'(first_pos % BUCKETS_PER_ZONE);
-      $sformat(text,
-               "search class %0d cz %0d start %0d/%0d: expected %0d/%0d, seen found %0d %0d/%0d",
-               search.class_id, search.cur_zone, search.start_zone, search.start_bucket, zone,
-               bucket, result_found, result_zone, result_bucket);
-      check(result_found && (result_zone == zone) && (result_bucket == bucket), text);
+      bit      half;
+      split_index(first_pos, search.cur_zone, zone, bucket, half);
+      $sformat(text, {"search class %0d cz %0d start %0d/%0d/%0d: expected %0d/%0d/%0d, ",
+                      "seen found %0d %0d/%0d/%0d"}, search.class_id, search.cur_zone,
+               search.start_zone, search.start_bucket, search.start_half, zone, bucket, half,
+               result_found, result_zone, result_bucket, result_half);
+      check(
+          result_found && (result_zone == zone) && (result_bucket == bucket) &&
+                (result_half == half),
+          text);
       if (!search.issue_bits[first_pos]) begin
         kind = HIT_FROM_FLIGHT;
       end else if (first_pos == start_pos) begin
         kind = HIT_AT_START;
-      end else if ((first_pos / 16) == (start_pos / 16)) begin
+      end else if ((first_pos / 32) == (start_pos / 32)) begin
         kind = HIT_SAME_GROUP;
-      end else if ((first_pos / 256) == (start_pos / 256)) begin
+      end else if ((first_pos / 512) == (start_pos / 512)) begin
         kind = HIT_SAME_BLOCK;
-      end else if ((first_pos / BUCKETS_PER_ZONE) == (start_pos / BUCKETS_PER_ZONE)) begin
+      end else if ((first_pos / ZONE_POSITIONS) == (start_pos / ZONE_POSITIONS)) begin
         kind = HIT_LATER_BLOCK;
       end else begin
         kind = HIT_OTHER_ZONE;
+      end
+      if (half) begin
+        half_seen[HALF_HIT_UPPER]++;
+      end else if (bits[first_pos+1]) begin
+        half_seen[HALF_HIT_LOWER_BEFORE_UPPER]++;
+      end
+      if (search.cleared_other[first_pos]) begin
+        half_seen[HALF_HIT_AFTER_OTHER_CLEARED]++;
       end
       if (search.issue_clear && (search.issue_clear_pos == first_pos)) begin
         race_seen[RACE_AT_ISSUE]++;
@@ -472,13 +558,15 @@ module tb_calendar
         race_seen[RACE_IN_FLIGHT]++;
       end
     end else begin
-      $sformat(text, "search class %0d cz %0d start %0d/%0d: expected none, seen found %0d %0d/%0d",
-               search.class_id, search.cur_zone, search.start_zone, search.start_bucket,
-               result_found, result_zone, result_bucket);
+      $sformat(
+          text,
+          "search class %0d cz %0d start %0d/%0d/%0d: expected none, seen found %0d %0d/%0d/%0d",
+          search.class_id, search.cur_zone, search.start_zone, search.start_bucket,
+          search.start_half, result_found, result_zone, result_bucket, result_half);
       check(!result_found, text);
       if (bits == '0) begin
         kind = MISS_EMPTY_CLASS;
-      end else if (start_pos >= BUCKETS_PER_ZONE) begin
+      end else if (start_pos >= ZONE_POSITIONS) begin
         kind = MISS_START_OTHER_ZONE;
       end else begin
         kind = MISS_NONEMPTY_CLASS;
@@ -492,9 +580,9 @@ module tb_calendar
       bit start_set;
       bit other_set;
       start_set = (search.start_zone == search.cur_zone) ?
-          (bits[BUCKETS_PER_ZONE-1:0] != '0) : (bits[ORDER_W-1:BUCKETS_PER_ZONE] != '0);
+          (bits[ZONE_POSITIONS-1:0] != '0) : (bits[ORDER_W-1:ZONE_POSITIONS] != '0);
       other_set = (search.start_zone == search.cur_zone) ?
-          (bits[ORDER_W-1:BUCKETS_PER_ZONE] != '0) : (bits[BUCKETS_PER_ZONE-1:0] != '0);
+          (bits[ORDER_W-1:ZONE_POSITIONS] != '0) : (bits[ZONE_POSITIONS-1:0] != '0);
       zone_seen[{start_set, other_set}]++;
     end
   endtask
@@ -512,7 +600,7 @@ module tb_calendar
     end
     for (int i = 0; i < 2; i++) begin
       check(probe_set[i] == model_bits[int'(probe_class[i])][abs_index(
-            probe_zone[i], probe_bucket[i])], "probe");
+            probe_zone[i], probe_bucket[i], probe_half[i])], "probe");
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       check(nonempty[c] == (model_bits[c] != '0), "nonempty");
@@ -525,20 +613,22 @@ module tb_calendar
     for (int i = 0; i < pending.size(); i++) begin
       for (int s = 0; s < 2; s++) begin
         if (set_valid[s] && (int'(set_class[s]) == pending[i].class_id)) begin
-          pending[i].flight_bits[order_index(pending[i].cur_zone, set_zone[s], set_bucket[s])] =
-              1'b1;
+          pending[i].flight_bits[
+              order_index(pending[i].cur_zone, set_zone[s], set_bucket[s], set_half[s])] = 1'b1;
         end
       end
       if (clear_valid && (int'(clear_class) == pending[i].class_id)) begin
         pending[i].flight_clear = 1'b1;
-        pending[i].flight_clear_pos = order_index(pending[i].cur_zone, clear_zone, clear_bucket);
+        pending[i].flight_clear_pos =
+            order_index(pending[i].cur_zone, clear_zone, clear_bucket, clear_half);
       end
     end
 
     if (in_reset) begin
       pending.delete();
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        model_bits[c] = '0;
+        model_bits[c]   = '0;
+        cleared_bits[c] = '0;
       end
       return;
     end
@@ -549,25 +639,43 @@ module tb_calendar
     search.cur_zone = search_cur_zone;
     search.start_zone = search_start_zone;
     search.start_bucket = search_start_bucket;
+    search.start_half = search_start_half;
     search.tag = search_tag;
     search.issue_bits = zone_order(model_bits[int'(search_class)], search_cur_zone);
+    search.cleared_other = zone_order(cleared_bits[int'(search_class)], search_cur_zone);
     search.flight_bits = port_sets(search.class_id, search.cur_zone);
     search.issue_clear = clear_valid && (clear_class == search_class);
-    search.issue_clear_pos = order_index(search_cur_zone, clear_zone, clear_bucket);
+    search.issue_clear_pos = order_index(search_cur_zone, clear_zone, clear_bucket, clear_half);
     search.flight_clear = 1'b0;
     search.flight_clear_pos = 0;
     pending.push_back(search);
 
+    // Clear one half and note when the other half of its bucket stays set
     if (clear_valid) begin
-      model_bits[int'(clear_class)][abs_index(clear_zone, clear_bucket)] = 1'b0;
+      int unsigned index;
+      index = abs_index(clear_zone, clear_bucket, clear_half);
+      if (model_bits[int'(clear_class)][index]) begin
+        half_seen[clear_half?HALF_CLEAR_UPPER : HALF_CLEAR_LOWER]++;
+        if (model_bits[int'(clear_class)][index^1]) begin
+          half_seen[HALF_CLEAR_KEEPS_OTHER]++;
+          cleared_bits[int'(clear_class)][index^1] = 1'b1;
+        end
+      end
+      model_bits[int'(clear_class)][index]   = 1'b0;
+      cleared_bits[int'(clear_class)][index] = 1'b0;
     end
     for (int s = 0; s < 2; s++) begin
       if (set_valid[s]) begin
-        model_bits[int'(set_class[s])][abs_index(set_zone[s], set_bucket[s])] = 1'b1;
+        int unsigned index;
+        index = abs_index(set_zone[s], set_bucket[s], set_half[s]);
+        half_seen[set_half[s]?HALF_SET_UPPER : HALF_SET_LOWER]++;
+        model_bits[int'(set_class[s])][index] = 1'b1;
+        cleared_bits[int'(set_class[s])][index^1] = 1'b0;
         if (recent_class.size() < 64) begin
           recent_class.push_back(int'(set_class[s]));
           recent_zone.push_back(set_zone[s]);
           recent_bucket.push_back(set_bucket[s]);
+          recent_half.push_back(set_half[s]);
         end
       end
     end
@@ -591,9 +699,11 @@ module tb_calendar
     resets_done = 0;
     race_state = 32'h2545_f491;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      model_bits[c] = '0;
+      model_bits[c]   = '0;
+      cleared_bits[c] = '0;
     end
     hot_class = 0;
+    hot_bucket = '0;
     hot_zone = 1'b0;
     phase = PHASE_FILL;
     reset_at = cycles / 2 + $urandom_range(0, 100);
@@ -624,6 +734,7 @@ module tb_calendar
         phase = phase_e'($urandom_range(0, NUM_PHASES - 1));
         hot_class = $urandom_range(0, NUM_CLASSES - 1);
         hot_zone = 1'($urandom);
+        hot_bucket = random_bucket();
       end
       if ((cycle % 5000) == 0) begin
         $display("cycle %0d: %0d passed, %0d failed", cycle, passed, failed);
@@ -663,6 +774,10 @@ module tb_calendar
     for (int k = 0; k < NUM_RACE_KINDS; k++) begin
       $display("clear %-18s %0d", race_kind_e'(k), race_seen[k]);
       check(race_seen[k] > 0, "clear of the returned bucket never raced");
+    end
+    for (int k = 0; k < NUM_HALF_KINDS; k++) begin
+      $display("halves %-28s %0d", half_kind_e'(k), half_seen[k]);
+      check(half_seen[k] > 0, "half case never seen");
     end
     check(resets_done == 1, "reset under traffic");
 
