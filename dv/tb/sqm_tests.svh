@@ -924,6 +924,7 @@ initial begin
     "lone_flow_rate": test_lone_flow_rate();
     "one_flow_per_bucket": test_one_flow_per_bucket();
     "many_flows_bucket": test_many_flows_bucket();
+    "bucket_halves": test_bucket_halves();
     "flow_table_load": test_flow_table_load();
     "flow_table_first_cycle": test_flow_table_first_cycle();
     "loss_ratio": test_loss_ratio();

@@ -238,8 +238,10 @@ task automatic test_class_move();
       u_scoreboard.model.prev_epoch[flow_x] != u_scoreboard.model.epoch[2])
     tb_fail($sformatf("cycle=%0d X does not carry a finish that class 2 would take", now_cycle()));
 
-  // Move X to class 2 and refill it
-  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(1, 2, 1500));
+  // Move X to class 2 and refill it. Weight 1300 puts its finish from V[2] = 81920
+  // (165120) in the lower half of bucket 10, ahead of Z10 (163840), which is
+  // inserted behind it.
+  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(1, 2, 1300));
   wait_cycles(20);
   u_fabric.send(flow_x, 64, 32'hA0001);
   wait_cycles(40);
@@ -258,12 +260,13 @@ task automatic test_class_move();
   if (!u_scoreboard.model.prev_valid[flow_x] || distance == 0 || distance >= 16384)
     tb_fail($sformatf("cycle=%0d X finish not within one bucket ahead of V[2]", now_cycle()));
 
-  // Refill within one bucket width, so the previous finish is used
+  // Refill within one bucket width, so the previous finish is used. X then
+  // finishes at 248320, in the lower half of bucket 15 ahead of Z15 (245760).
   u_fabric.send(flow_x, 64, 32'hA0002);
   wait_cycles(40);
   steps = 0;
-  while (!(u_scoreboard.model.flow_count[flow_x] == 0 && u_scoreboard.model.vtime[2] == 64'd262144))
-    step_departure(steps, "X gone and V[2] = 262144");
+  while (!(u_scoreboard.model.flow_count[flow_x] == 0 && u_scoreboard.model.vtime[2] == 64'd245760))
+    step_departure(steps, "X gone and V[2] = 245760");
   distance = (u_scoreboard.model.prev_finish[flow_x] - u_scoreboard.model.vtime[2]) & FIN_MASK;
   tb_note($sformatf(
           "cycle %0d: X finish %0d is %0d ahead of V[2]",
@@ -275,9 +278,9 @@ task automatic test_class_move();
     tb_fail($sformatf("cycle=%0d X finish not within one bucket ahead of V[2]", now_cycle()));
 
   // Disable and enable X, then refill within one bucket width
-  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(0, 2, 1500));
+  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(0, 2, 1300));
   wait_cycles(20);
-  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(1, 2, 1500));
+  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(1, 2, 1300));
   wait_cycles(20);
   u_fabric.send(flow_x, 64, 32'hA0003);
   wait_cycles(40);
@@ -805,6 +808,91 @@ task automatic test_one_flow_per_bucket();
             now_cycle(),
             rate
             ));
+  finish_test();
+endtask
+
+// Class 0 departures in the order that the model decides them
+bit halves_watch = 0;
+int unsigned halves_seen_tx = 0;
+int unsigned halves_order[$];
+
+always @(negedge clk) begin
+  if (!rst_n) begin
+    halves_seen_tx = 0;
+  end else begin
+    if (halves_watch && u_scoreboard.model.tx_decided != halves_seen_tx &&
+        u_scoreboard.model.tx_expected[$].class_id == 0)
+      halves_order.push_back(int'(u_scoreboard.model.tx_expected[$].flow));
+    halves_seen_tx = u_scoreboard.model.tx_decided;
+  end
+end
+
+// Both halves of one bucket filled behind a full window, then drained
+task automatic test_bucket_halves();
+  int unsigned ahead[$];
+  int unsigned lower[$];
+  int unsigned upper[$];
+  int unsigned expected[$];
+  int unsigned flow_filler;
+  int unsigned flow;
+  wait_init();
+  write_ok(ADDR_CTRL, 1);
+
+  // Bucket width 2^14 and weight 64 put L x 64 in bucket 1 for 256 to 511 bytes,
+  // the lower half below 384 bytes
+  write_ok(ADDR_BUCKET_SHIFT, 14);
+  flow_filler = fresh_flow();
+  write_ok(ADDR_FLOW + 18'(4 * flow_filler), flow_word(1, 1, 256));
+  for (int unsigned i = 0; i < 28; i++) begin
+    flow = fresh_flow();
+    write_ok(ADDR_FLOW + 18'(4 * flow), flow_word(1, 0, 64));
+    if (i < 12) ahead.push_back(flow);
+    else if (i < 20) lower.push_back(flow);
+    else upper.push_back(flow);
+  end
+  use_tx_credits(flow_filler);
+  halves_order.delete();
+  halves_watch = 1;
+
+  // Fill the window from bucket 0, then alternate the halves of bucket 1, upper first.
+  // The upper flows fall in finish time, which must not change their FIFO order.
+  foreach (ahead[i]) u_fabric.send_any(ahead[i], 100);
+  for (int unsigned i = 0; i < 8; i++) begin
+    u_fabric.send_any(upper[i], 496 - 16 * i);
+    u_fabric.send_any(lower[i], 256 + 16 * i);
+  end
+  wait_cycles(60);
+  tb_note($sformatf(
+          "cycle %0d: class 0 holds %0d packets", now_cycle(), u_scoreboard.model.class_packets[0]
+          ));
+  if (u_scoreboard.model.class_packets[0] != 28 || !u_scoreboard.model.bucket_first.exists(
+          2
+      ) || !u_scoreboard.model.bucket_first.exists(
+          3
+      ))
+    tb_fail($sformatf("cycle=%0d bucket 1 does not hold flows in both halves", now_cycle()));
+
+  // Drain, then compare the order with bucket 0, the lower half and the upper half
+  drain_all();
+  halves_watch = 0;
+  expected = {ahead, lower, upper};
+  $display("halves: %0d class 0 departures in the order of the calendar", halves_order.size());
+  if (halves_order.size() != expected.size())
+    tb_fail($sformatf(
+            "cycle=%0d %0d class 0 departures expected, %0d seen",
+            now_cycle(),
+            expected.size(),
+            halves_order.size()
+            ));
+  foreach (expected[i])
+    if (halves_order[i] != expected[i])
+      tb_fail($sformatf(
+              "cycle=%0d departure %0d of class 0: flow %0d expected, flow %0d seen",
+              now_cycle(),
+              i,
+              expected[i],
+              halves_order[i]
+              ));
   finish_test();
 endtask
 

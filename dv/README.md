@@ -126,6 +126,7 @@ that the sweep length follows the other parameter. Their runs are in
 | `restart_arrival` | A lone packet of flow A and then a packet of flow B at gaps of 0 to 11 cycles, so that B's admission meets the departure that empties the class, falls one slot before it, or after it. |
 | `empty_class_discard` | The buffer is filled to the full mark with two classes, then one packet is sent into an empty class, so that a full discard falls due in its admission slot. |
 | `pushout_restart` | Flow A alone in class 0 with the buffer at the mark, then one cell over the mark and flow B's first packet at gaps of 0 to 5 cycles before or after it, so that a pushout empties the class just before B arrives or finds B not yet visible. |
+| `bucket_halves` | Twelve flows fill the head window from bucket 0 of class 0, then eight flows go to each half of bucket 1, alternating and upper first, with falling finish times in the upper half. The class-0 departures must be bucket 0, the lower half and the upper half, each in arrival order. |
 | `lone_flow_pushout` | One flow of 64-byte packets fills the buffer above the mark, then the MAC takes 148.8 Mpps with stalls of 1 to 8 cycles, so that pushouts fall between departures of the flow. It prints removals per slot and how many pushouts fell between two departures in consecutive slots. |
 
 ## Checks
