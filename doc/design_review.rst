@@ -73,7 +73,7 @@ the case has no test yet.
        fraction bits of the exact product.
      - Every regression run checks the restamp rule against the model, with
        weights that have fraction bits. ``fairness`` checks the bound on every
-       removal of 64 flows spanning 1:1000. It fails because of R13.
+       removal of 64 flows spanning 1:1000.
    * - R6
      - The per-flow previous finish was dropped. A flow that emptied in a busy
        class and moved to another class was stamped far from the formula.
@@ -138,10 +138,12 @@ the case has no test yet.
        unfairness where the requirement allows one (509,400 against 363,520
        virtual bytes in the worked case).
      - high
-     - Not fixed. The suggested fix (two lists per bucket chosen by the finish
-       time bit below the bucket index) changes the calendar order and is
-       listed as a known issue.
-     - ``fairness_bucket_order``, which fails as long as the fix is not built.
+     - Two lists per bucket, chosen by the finish-time bit below the bucket
+       index, with the lower half served first (see R20). Flows leave in
+       insertion order only within a half, so the ordering error stays within
+       one bucket width.
+     - ``fairness_bucket_order`` and ``fairness`` on the default and minimum
+       builds.
    * - R14
      - An invalid descriptor was discarded without a discard credit, so the
        discard queue could overflow and leak a handle.
@@ -213,11 +215,15 @@ the case has no test yet.
        emptied one half cleared the bucket bit while the other half held a
        flow.
      - high
-     - Not built. The design keeps one list per bucket, so R13 stays open.
-       Positions ordered by zone, bucket and half, a non-empty bit per half
-       and a walker that goes from the lower to the upper list are the fix.
-     - No test yet. ``fairness_bucket_order`` shows the unfairness that the
-       fix must remove.
+     - Positions are ordered by zone, bucket and half. The calendar keeps a bit
+       per half with the summaries over both halves, so a bucket stays in the
+       summaries until both halves are empty. A search returns a half, and the
+       walker searches from the upper half of a bucket after its lower list.
+     - ``bucket_halves`` (both halves of one bucket behind a full window, then
+       drained), the calendar unit test (set and clear of each half, a search
+       from an upper half, one half emptied while the other holds a flow),
+       ``formal/calendar`` at the half level, ``fairness_bucket_order`` and
+       ``fairness``.
    * - R21
      - Giving APB the admission lookup's port costs an enqueue slot per access
        under full load, and a class change accepted while a descriptor of the

@@ -28,12 +28,11 @@ Design
   ``o_prdata``, which runs between the block's ports, and the unit runs of
   ``sqm_virtual_time``, ``sqm_departure_apply`` and ``sqm_admission`` fail on
   input-to-output paths (-423.2 ps, -444.9 ps and -184.0 ps) that only the
-  full run can confirm.
-* Within a bucket, flows leave in insertion order. This allows close to two
-  bucket widths of unfairness where the requirement allows one (review R13).
-  Two lists per bucket, chosen by the finish-time bit below the bucket index,
-  are not built (review R20). ``fairness_bucket_order`` and ``fairness`` fail
-  for this reason and are listed in ``dv/tests/cases/known_failures.txt``.
+  full run can confirm. ``sqm_calendar``, synthesized alone at 4 classes and
+  1,024 buckets per zone, fails by 318.5 ps on the probe path from
+  ``i_probe_class`` to ``o_probe_set``, also from input to output. The bit
+  per bucket half added one 2:1 level to that read (-221.9 ps with one list
+  per bucket). Its paths from registers have +1,594.8 ps.
 * A descriptor that waits in the input queue does not count as a packet of
   its flow when a class change or disable is checked, and the check reads
   the flow state in the apply cycle of the slot before the write completes.
@@ -66,9 +65,9 @@ Design
   lose 128 of every 129 packets there, so they are often without a head when
   a full discard wants low priority, and the discard falls back to high
   priority.
-* The calendar bitmaps are flip-flops (about 70,000 bits at full size), which
-  makes the block far larger than the 40,000 cells that the layout flow takes
-  whole.
+* The calendar bitmaps are flip-flops (about 135,000 bits at full size, one
+  for each half of a bucket), which makes the block far larger than the
+  40,000 cells that the layout flow takes whole.
 
 Verification
 ------------
@@ -85,10 +84,9 @@ Verification
   class spread and the loss weight. The flow-share check is made for every
   flow with 200 or more pushouts, where the sampling spread alone is about
   7 % of the share.
-* The ``make loss`` grid, the ``fairness`` excess and the ``flow_table_load``
-  figures were measured on the RTL before the admission, loss-calibration and
-  departure units were rebuilt. They have not been run again on the grid's
-  full length.
+* The ``make loss`` grid was measured on the RTL before the admission,
+  loss-calibration and departure units were rebuilt. It has not been run
+  again on its full length.
 * ``sqm_departure`` has no unit testbench.
 * ``cp_product_refresh`` no longer sees a product being replaced, because
   products travel with the descriptors. It counts a weight write that reaches

@@ -36,7 +36,8 @@ Switches*.
 
 * Finish times stamped on head-of-line packets only, per-class virtual time
   from the packet last removed, exact products with no rounding.
-* Two calendar zones of buckets per class with three levels of 16-way
+* Two calendar zones of buckets per class, two FIFO lists per bucket chosen
+  by the finish-time bit below the bucket index, three levels of 16-way
   summaries and a masked first-set search.
 * EDD across classes on clamped keys, so due-time wrap cannot hang the choice.
 * Full-mark and threshold pushout from the head of the victim class, with a
@@ -100,15 +101,15 @@ machine, on the RTL of this repository unless the line says otherwise.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 99 runs: 94 pass, 5 known failures (`fairness`, `fairness_bucket_order` and one `loss_ratio` point, listed in `dv/tests/cases/known_failures.txt`) | `make test` |
+| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 99 runs on the RTL with one list per bucket: 94 pass, 5 known failures (`fairness`, `fairness_bucket_order` and one `loss_ratio` point). With two lists per bucket, 86 of the 100 lines of the list were run alone and pass, among them `fairness`, `fairness_bucket_order` and the new `bucket_halves`. A full `make test` has not been run since | `make test` |
 | Unit tests of the calendar and the loss calibration, conservation assertions in simulation | 6, 4 and 10 runs pass | `make test` |
 | Removals per slot, one backlogged flow of 64-byte packets, MAC always ready | 1.0000 (10,000 in 20,000 cycles), both builds | `make test` (`lone_flow_rate`) |
 | Removals per slot, one flow per bucket in every class | 1.0000, both builds | `make test` (`one_flow_per_bucket`) |
 | Enqueues and departures per cycle, 64-byte packets offered every two cycles, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (one every 2.5804 cycles, 148.81 Mpps), 11,247 pushouts, both builds | `make test` (`rate_pushout`) |
 | Removals per slot, one flow of 64-byte packets above the full mark, MAC at 148.8 Mpps with short stalls | 1.0000, with 2,029 (default) and 2,001 (minimum) pushouts between two departures in 10,000 slots | `make test` (`lone_flow_pushout`) |
-| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | broken, the worst pair 1.33 times the bound at the default size and 1.45 at the minimum (known issue) | `make test` (`fairness`) |
+| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | met, the worst pair at 0.87 of the bound on both builds (0.83 in `fairness_bucket_order`) | `make test` (`fairness`) |
 | Flow-table reads and rewrites every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles, 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
-| Calendar search returns the earliest set bucket in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
+| Calendar search returns the earliest set bucket half in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 cycles | `make formal` |
 | Line and branch coverage of the RTL | 99.2 % of lines, 98.8 % of branches, 36 of 38 cover points | `make coverage` |
 | Mutants (deliberate one-line faults on copies) | 30 rows: 24 killed, 2 proved equivalent by eqy (m012, m036), 4 open and listed (m002, m005, m018, m043). m045 replaced m031, which did not build, and was run on its own | `make mutants` |
@@ -123,8 +124,15 @@ three resets under traffic. It has not been run on the current RTL.
 These are the unit runs of `make synth UNIT=...` on the current RTL at
 2,604 ps, slow corner. A path from a unit input gets 20 % of the period in a
 unit run, so the paths into outputs, most of which start at inputs, must be
-confirmed by the full run. `sqm_calendar` and `sqm_departure` did not finish
-synthesis alone.
+confirmed by the full run. `sqm_calendar` at its default size and
+`sqm_departure` did not finish synthesis alone. The calendar row is a run at
+the minimum build's size (4 classes, 1,024 buckets per zone), made with
+`syn/run_synth.sh` because `make synth` takes a unit with its default
+parameters only. The same run with one list per bucket gave 123,250 cells,
++738.7 ps into registers, +1,692.9 ps from register to register and -221.9 ps
+into outputs. The rows of `sqm_head_window`, `sqm_departure_fetch`,
+`sqm_departure_apply` and `sqm_queue_mem` were measured before two lists per
+bucket added the half to their positions, and have not been run again.
 
 | Unit | Cells | Into registers (ps) | Register to register (ps) | Into outputs (ps) |
 |---|---|---|---|---|
@@ -138,6 +146,7 @@ synthesis alone.
 | `sqm_queue_mem` | 3,854 and 13 RAMs | +1,085.9 | +1,870.4 | +278.0 |
 | `sqm_regs` | 13,728 | +771.0 | +1,761.5 | -210.3 |
 | `sqm_pushout` | 3,254 | +1,246.2 | +2,208.4 | +362.4 |
+| `sqm_calendar` (4 classes, 1,024 buckets per zone) | 243,284 | +644.9 | +1,594.8 | -318.5 |
 
 ### Loss accuracy
 
