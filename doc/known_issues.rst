@@ -100,7 +100,7 @@ Verification
   (``cp_search_clear_race``, which the calendar unit test does reach). They
   are listed in ``dv/coverage/known_shortfalls.txt``, which the target
   reports but does not fail on.
-* Four mutants survive with neither a killing test nor a proof. They are
+* Five mutants survive with neither a killing test nor a proof. They are
   listed with their reasons in ``dv/mutants/known_survivors.txt``, which
   ``make mutants`` reports without failing:
 
@@ -117,6 +117,10 @@ Verification
     the multiply never reads before the next load. The eqy proof fails on the
     product partition, which needs an invariant between the step count and
     the ratio bits.
+  * m046 changes the reason of a transmit entry, which ``sqm_top`` drops
+    because the transmit stream has no reason field. The eqy script proves a
+    mutant inside its own unit, where the field is an output, so a proof
+    needs the top level.
 * The CI time on two cores has not been measured. The 8-core run used 135
   minutes of user CPU time, so two idle cores need at least about 70 minutes.
 * The conservation proof is bounded at 34 cycles, which reaches only the

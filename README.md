@@ -112,7 +112,7 @@ machine, on the RTL of this repository unless the line says otherwise.
 | Calendar search returns the earliest set bucket half in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 cycles | `make formal` |
 | Line and branch coverage of the RTL | 99.2 % of lines, 98.8 % of branches, 36 of 38 cover points | `make coverage` |
-| Mutants (deliberate one-line faults on copies) | 30 rows: 24 killed, 2 proved equivalent by eqy (m012, m036), 4 open and listed (m002, m005, m018, m043). m045 replaced m031, which did not build, and was run on its own | `make mutants` |
+| Mutants (deliberate one-line faults on copies) | 30 rows: 23 killed, 2 proved equivalent by eqy (m012, m036), 5 open and listed (m002, m005, m018, m043, m046). m045 replaced m031, which did not build. m046 and m047 replaced m015 and m030, whose calendar lines two lists per bucket rewrote, and were run on their own. The other rows and the proof of m036 have not been run again on the RTL with two lists per bucket | `make mutants` |
 | Exact schedule at the default build: 20 seeds of 150,000 to 200,000 packets, inverse weights from 1/256 to above 100,000, random MAC stalls, 10 seeds with three resets under traffic | 20 of 20 pass, 0 mismatches, on the RTL of an earlier release | `make long` |
 
 The `make long` list now runs every acceptance seed with 200,000 packets after
