@@ -315,7 +315,7 @@ build.
      - 62
    * - timing queue link
      - flow
-     - next flow of the bucket
+     - next flow of the same list
      - 14
    * - bucket first
      - class, zone, bucket, half
