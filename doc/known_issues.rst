@@ -25,12 +25,11 @@ Design
   (-423.2 ps, -444.9 ps, -198.4 ps and -853.2 ps) that only the full run can
   confirm. In ``sqm_head_window`` these end at ``o_head_source``,
   ``o_head_valid_next``, ``o_append_hit`` and ``o_append_base``, and every
-  path into its registers meets the period.
-* Within a bucket, flows leave in insertion order. This allows close to two
-  bucket widths of unfairness where the requirement allows one (review R13).
-  Two lists per bucket, chosen by the finish-time bit below the bucket index,
-  are not built (review R20). ``fairness_bucket_order`` and ``fairness`` fail
-  for this reason and are listed in ``dv/tests/cases/known_failures.txt``.
+  path into its registers meets the period. ``sqm_calendar``, synthesized
+  alone at 4 classes and 1,024 buckets per zone, fails by 318.5 ps on the
+  probe path from ``i_probe_class`` to ``o_probe_set``, also from input to
+  output. The bit per bucket half added one 2:1 level to that read (-221.9 ps
+  with one list per bucket). Its paths from registers have +1,594.8 ps.
 * The discard counter stays within -max(LW, 1.0) to LW. For a loss weight
   below 1.0 it can reach below -LW (down to -1.0), so the requirement's
   invariant (within one loss weight of zero) holds only for LW of 1.0 or more.
@@ -56,9 +55,9 @@ Design
   lose 128 of every 129 packets there, so they are often without a head when
   a full discard wants low priority, and the discard falls back to high
   priority.
-* The calendar bitmaps are flip-flops (about 70,000 bits at full size), which
-  makes the block far larger than the 40,000 cells that the layout flow takes
-  whole.
+* The calendar bitmaps are flip-flops (about 135,000 bits at full size, one
+  for each half of a bucket), which makes the block far larger than the
+  40,000 cells that the layout flow takes whole.
 
 Verification
 ------------
@@ -75,9 +74,9 @@ Verification
   class spread and the loss weight. The flow-share check is made for every
   flow with 200 or more pushouts, where the sampling spread alone is about
   7 % of the share.
-* The ``make loss`` grid and the ``fairness`` excess were measured on the
-  RTL before the admission, loss-calibration and departure units were
-  rebuilt. They have not been run again on the grid's full length.
+* The ``make loss`` grid was measured on the RTL before the admission,
+  loss-calibration and departure units were rebuilt. It has not been run
+  again on its full length.
 * ``sqm_departure`` has no unit testbench.
 * The reference model still applies a flow-table write to the descriptors
   transferred after the write completes, and it checks a class change or
@@ -104,7 +103,7 @@ Verification
   (``cp_search_clear_race``, which the calendar unit test does reach). They
   are listed in ``dv/coverage/known_shortfalls.txt``, which the target
   reports but does not fail on.
-* Four mutants survive with neither a killing test nor a proof. They are
+* Five mutants survive with neither a killing test nor a proof. They are
   listed with their reasons in ``dv/mutants/known_survivors.txt``, which
   ``make mutants`` reports without failing:
 
@@ -121,6 +120,10 @@ Verification
     the multiply never reads before the next load. The eqy proof fails on the
     product partition, which needs an invariant between the step count and
     the ratio bits.
+  * m046 changes the reason of a transmit entry, which ``sqm_top`` drops
+    because the transmit stream has no reason field. The eqy script proves a
+    mutant inside its own unit, where the field is an output, so a proof
+    needs the top level.
 * The CI time on two cores has not been measured. The 8-core run used 135
   minutes of user CPU time, so two idle cores need at least about 70 minutes.
 * The conservation proof is bounded at 34 cycles, which reaches only the
