@@ -140,7 +140,7 @@ package sqm_model_pkg;
     int unsigned epoch[MAX_CLASSES];
     int unsigned class_packets[MAX_CLASSES];
 
-    // Calendar: bucket lists keyed by class, zone and bucket
+    // Calendar: bucket lists keyed by class, zone, bucket and half
     int bucket_first[int];
     int bucket_last[int];
     int bucket_link[];
@@ -403,10 +403,17 @@ package sqm_model_pkg;
       return uint_t'((fin >> (shift[class_id] + bucket_bits)) & 1);
     endfunction
 
+    // Two lists per bucket, the half taken from the bit below the bucket index
+    function int unsigned half_of(int unsigned class_id, longint fin);
+      if (shift[class_id] == 0) return 0;
+      return uint_t'((fin >> (shift[class_id] - 1)) & 1);
+    endfunction
+
     function int calendar_key(int unsigned class_id, longint fin);
       int unsigned bucket;
       bucket = uint_t'((fin >> shift[class_id]) & longint'(buckets - 1));
-      return int'(class_id * 2 * buckets + zone_of(class_id, fin) * buckets + bucket);
+      return int'(class_id * 4 * buckets + zone_of(class_id, fin) * 2 * buckets + 2 * bucket +
+                  half_of(class_id, fin));
     endfunction
 
     function void calendar_append(int unsigned flow, int unsigned class_id);
@@ -446,9 +453,9 @@ package sqm_model_pkg;
       if (class_packets[class_id] == 0) return -1;
       seen = 0;
       for (int pass = 0; pass < 2; pass++) begin
-        base = int'(class_id * 2 * buckets + ((zone_cur[class_id] ^ pass[0]) ? buckets : 0));
+        base = int'(class_id * 4 * buckets + ((zone_cur[class_id] ^ pass[0]) ? 2 * buckets : 0));
         key  = first_key_from(base);
-        while (key >= 0 && key < base + int'(buckets)) begin
+        while (key >= 0 && key < base + int'(2 * buckets)) begin
           seen  = 1;
           ahead = -1;
           flow  = bucket_first[key];
