@@ -78,6 +78,7 @@ package sqm_model_pkg;
 
   typedef struct packed {
     logic [31:0] cycle;
+    logic [31:0] stamp;
     logic [13:0] flow;
     logic [13:0] length;
     logic [19:0] handle;
@@ -155,6 +156,10 @@ package sqm_model_pkg;
     int flow_tail[];
     int unsigned flow_count[];
     longint visible_slot[];
+
+    // Last slot that removed a packet of a flow or took its descriptor off the input queue
+    longint removed_slot[];
+    longint left_slot[];
 
     // Descriptor pool of buffered packets
     int unsigned desc_handle[];
@@ -242,6 +247,8 @@ package sqm_model_pkg;
       flow_tail = new[flows];
       flow_count = new[flows];
       visible_slot = new[flows];
+      removed_slot = new[flows];
+      left_slot = new[flows];
       desc_handle = new[cells];
       desc_length = new[cells];
       desc_due = new[cells];
@@ -291,6 +298,8 @@ package sqm_model_pkg;
         flow_tail[f] = -1;
         flow_count[f] = 0;
         visible_slot[f] = 0;
+        removed_slot[f] = -1;
+        left_slot[f] = -1;
       end
       bucket_first.delete();
       bucket_last.delete();
@@ -367,14 +376,12 @@ package sqm_model_pkg;
       return total;
     endfunction
 
-    // Record an enqueue transfer with the configuration in force in its cycle
-    function void enqueue(longint cycle, int unsigned flow, int unsigned length,
-                          int unsigned handle);
-      in_entry_t entry;
-      entry.cycle = 32'(cycle);
-      entry.flow = 14'(flow);
-      entry.length = 14'(length);
-      entry.handle = 20'(handle);
+    // Check and classify a descriptor with the flow-table entry in force for it
+    function in_entry_t resolved(in_entry_t entry);
+      int unsigned flow;
+      int unsigned length;
+      flow = entry.flow;
+      length = entry.length;
       entry.class_id = 0;
       entry.weight = 0;
       if (flow >= num_flows) begin
@@ -386,8 +393,36 @@ package sqm_model_pkg;
         else if (length < MIN_LENGTH || length > MAX_LENGTH) entry.reason = 3'(REASON_BAD_LENGTH);
         else entry.reason = 3'(REASON_NONE);
       end
-      entry.due = counter_value(cycle) + delay_bound[entry.class_id];
-      input_queue.push_back(entry);
+      entry.due = entry.stamp + delay_bound[entry.class_id];
+      return entry;
+    endfunction
+
+    // Record an enqueue transfer. A flow-table write that completes up to two
+    // cycles later still reaches it, see apb_write.
+    function void enqueue(longint cycle, int unsigned flow, int unsigned length,
+                          int unsigned handle);
+      in_entry_t entry;
+      entry.cycle  = 32'(cycle);
+      entry.stamp  = counter_value(cycle);
+      entry.flow   = 14'(flow);
+      entry.length = 14'(length);
+      entry.handle = 20'(handle);
+      input_queue.push_back(resolved(entry));
+    endfunction
+
+    // A class change or disable written in cycle w is refused while the flow
+    // held packets after the slot before the write, or has a descriptor
+    // transferred before w - 2 still waiting at that point. The slot of the
+    // write is stepped already, so its own removal or admission is undone here.
+    function bit flow_held_for_write(int unsigned flow, longint cycle);
+      longint last_slot;
+      last_slot = longint'(slot) - 1;
+      if (flow_count[flow] != 0) return 1;
+      if (last_slot >= 0 && (removed_slot[flow] == last_slot || left_slot[flow] == last_slot))
+        return 1;
+      foreach (input_queue[i])
+      if (input_queue[i].flow == flow && longint'(input_queue[i].cycle) + 2 < cycle) return 1;
+      return 0;
     endfunction
 
     function void tx_transfer(longint cycle);
@@ -412,8 +447,11 @@ package sqm_model_pkg;
     function int calendar_key(int unsigned class_id, longint fin);
       int unsigned bucket;
       bucket = uint_t'((fin >> shift[class_id]) & longint'(buckets - 1));
-      return int'(class_id * 4 * buckets + zone_of(class_id, fin) * 2 * buckets + 2 * bucket +
-                  half_of(class_id, fin));
+      return int'(class_id * 4 * buckets + zone_of(
+          class_id, fin
+      ) * 2 * buckets + 2 * bucket + half_of(
+          class_id, fin
+      ));
     endfunction
 
     function void calendar_append(int unsigned flow, int unsigned class_id);
@@ -511,6 +549,7 @@ package sqm_model_pkg;
       end
 
       // Take the packet off the flow
+      removed_slot[flow] = slot;
       desc = flow_head[flow];
       flow_head[flow] = desc_next[desc];
       if (flow_head[flow] < 0) flow_tail[flow] = -1;
@@ -739,6 +778,7 @@ package sqm_model_pkg;
           if (disc_credits != 0) begin
             void'(input_queue.pop_front());
             input_taken++;
+            if (cand.flow < num_flows) left_slot[cand.flow] = slot;
             entry.handle = cand.handle;
             entry.length = cand.length;
             entry.flow = cand.flow;
@@ -758,6 +798,7 @@ package sqm_model_pkg;
         end else if (occupancy + cells_of(cand.length) <= num_cells) begin
           void'(input_queue.pop_front());
           input_taken++;
+          left_slot[cand.flow] = slot;
           empty_admit = class_packets[cand.class_id] == 0;
           if (restart_class == int'(cand.class_id)) stat_restart_admit++;
           if (pushout_restart_class == int'(cand.class_id) && pushout_restart_slot + 1 == slot)
@@ -984,7 +1025,9 @@ package sqm_model_pkg;
             set_error(cycle);
             return 1;
           end
-          if (flow_count[index] != 0 && (!new_enable || new_class != cfg_class[index])) begin
+          if ((!new_enable || new_class != cfg_class[index]) && flow_held_for_write(
+                  index, cycle
+              )) begin
             set_error(cycle);
             return 1;
           end
@@ -995,6 +1038,11 @@ package sqm_model_pkg;
           cfg_enable[index] = new_enable;
           cfg_class[index]  = new_class;
           cfg_weight[index] = new_weight;
+
+          // Reclassify the descriptors transferred from two cycles before the write
+          foreach (input_queue[i])
+          if (input_queue[i].flow == index && longint'(input_queue[i].cycle) + 2 >= cycle)
+            input_queue[i] = resolved(input_queue[i]);
         end
         default: begin
           set_error(cycle);

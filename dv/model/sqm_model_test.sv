@@ -479,6 +479,52 @@ module sqm_model_test;
     expect_value("CNT", model.discard_count, 32'h1_0000);
     expect_value("occupancy", model.occupancy, 1976);
 
+    // Two lists per bucket: the lower half leaves before the upper half
+    $display("case bucket_halves");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(12, 32'h84, 16);
+    wr(INIT, 32'h10000, flow_word(1, 1, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
+    wr(INIT + 2, 32'h10008, flow_word(1, 0, 256));
+    wr(INIT + 3, 32'h1000C, flow_word(1, 0, 256));
+    fillers(2100);
+    enq(2200, 1, 200, 32'hB1);
+    enq(2202, 2, 64, 32'hB2);
+    enq(2204, 3, 100, 32'hB3);
+    mac_open_cycle  = 2400;
+    disc_open_cycle = 0;
+    run(3000);
+    order = {
+      32'h100, 32'h101, 32'h102, 32'h103, 32'h104, 32'h105, 32'h106, 32'h107, 32'hB2, 32'hB3, 32'hB1
+    };
+    expect_tx("bucket_halves", order);
+
+    // Flow-table writes that complete in cycle S(j) + 1 against transfers just before
+    $display("case flow_table_timing");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(INIT, 32'h10000, flow_word(1, 1, 256));
+    for (int unsigned f = 1; f <= 4; f++) wr(INIT + 1 + f, 32'h10000 + 4 * f, flow_word(1, 0, 256));
+    fillers(2100);
+    enq(INIT + 2 * 100 - 2, 1, 100, 32'hC1);
+    wr(INIT + 2 * 100 + 1, 32'h10004, flow_word(1, 0, 512));
+    enq(INIT + 2 * 150 - 1, 2, 100, 32'hC2);
+    wr(INIT + 2 * 150 + 1, 32'h10008, flow_word(1, 0, 512));
+    enq(INIT + 2 * 200 - 2, 3, 100, 32'hC3);
+    wr(INIT + 2 * 200 + 1, 32'h1000C, flow_word(1, 2, 256));
+    enq(INIT + 2 * 250 - 1, 4, 100, 32'hC4);
+    wr(INIT + 2 * 250 + 1, 32'h10010, flow_word(1, 2, 256));
+    mac_open_cycle = 100000;
+    run(3000);
+    expect_value("finish of a transfer in S(j) - 2", model.finish[1], 25600);
+    expect_value("finish of a transfer in S(j) - 1", model.finish[2], 51200);
+    expect_value("class after a refused change", model.cfg_class[3], 0);
+    expect_value("class after an accepted change", model.cfg_class[4], 2);
+    expect_value("class 0 packets", model.class_packets[0], 3);
+    expect_value("class 2 packets", model.class_packets[2], 1);
+    expect_value("ERROR", model.error_bit, 1);
+
     // Meters after one interval and the loss weight load 32 slots later
     $display("case loss_weight");
     events.delete();
