@@ -26,22 +26,35 @@ module sqm_apb_bfm (
     input  logic        i_pslverr
 );
 
-  bit          busy = 0;
-  bit          verbose = 0;
+  bit            busy = 0;
+  bit            verbose = 0;
+
+  // Keep a setup phase placed in the last reset cycle, so that its access
+  // phase is the first cycle after reset
+  bit            hold_in_reset = 0;
+
+  // Cycles since the end of the last reset, and the first access-phase cycle
+  // and completion cycle of every access
+  longint        cycle = 0;
+  longint        phase_start = -1;
+  longint        last_start = -1;
+  longint        last_end = -1;
+  longint        access_starts     [$];
+  longint        access_ends       [$];
 
   // Pin values that the tasks request
   // The tasks set these with blocking assignments and one process drives the
   // pins from them. An access task is inlined at every call site, and a pin
   // assigned inside it would carry one delayed-assignment flag per call site,
   // which every clock edge then scans.
-  logic        next_psel = 0;
-  logic        next_penable = 0;
-  logic        next_pwrite = 0;
-  logic [17:0] next_paddr = 0;
-  logic [31:0] next_pwdata = 0;
-  logic [ 3:0] next_pstrb = 0;
-  logic [ 2:0] next_pprot = 0;
-  event        drive;
+  logic          next_psel = 0;
+  logic          next_penable = 0;
+  logic          next_pwrite = 0;
+  logic   [17:0] next_paddr = 0;
+  logic   [31:0] next_pwdata = 0;
+  logic   [ 3:0] next_pstrb = 0;
+  logic   [ 2:0] next_pprot = 0;
+  event          drive;
 
   // Drive the requested pin values
   always @(drive) begin
@@ -133,9 +146,31 @@ module sqm_apb_bfm (
     access (0, address, 32'h0, 4'h0, data, slverr, aborted);
   endtask
 
-  // Drop an access cut by reset
+  // Record the cycles of each access as it completes
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
+      cycle = 0;
+      phase_start = -1;
+    end else begin
+      if (o_psel && o_penable && phase_start < 0) phase_start = cycle;
+      if (o_psel && o_penable && i_pready) begin
+        last_start = phase_start;
+        last_end   = cycle;
+        access_starts.push_back(phase_start);
+        access_ends.push_back(cycle);
+        if (access_ends.size() > 64) begin
+          void'(access_starts.pop_front());
+          void'(access_ends.pop_front());
+        end
+        phase_start = -1;
+      end
+      cycle++;
+    end
+  end
+
+  // Drop an access cut by reset
+  always @(posedge i_clk) begin
+    if (!i_rst_n && !hold_in_reset) begin
       next_psel = 0;
       next_penable = 0;
       ->drive;

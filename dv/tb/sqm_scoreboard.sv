@@ -79,6 +79,10 @@ module sqm_scoreboard
 
   bit trace = 0;
 
+  // APB access phase under way and the flow-table accesses timed
+  longint apb_start = -1;
+  int unsigned table_accesses = 0;
+
   initial begin
     model = new(NUM_FLOWS, NUM_CELLS, NUM_DELAY_CLASSES, BUCKETS_PER_ZONE);
     trace = $test$plusargs("trace");
@@ -166,6 +170,64 @@ module sqm_scoreboard
               ));
   endfunction
 
+  // An accepted flow-table write reclassifies the descriptors of its flow
+  // transferred from two cycles before it, which are the last ones of the flow
+  function automatic void refresh_flow_order(int unsigned flow, longint write_cycle);
+    foreach (model.input_queue[i]) begin
+      if (model.input_queue[i].flow == 14'(flow) &&
+          longint'(model.input_queue[i].cycle) + 2 >= write_cycle) begin
+        foreach (flow_fifo[flow][j]) begin
+          if (flow_fifo[flow][j] == model.input_queue[i].handle) begin
+            flow_fifo[flow].delete(j);
+            break;
+          end
+        end
+      end
+    end
+    foreach (model.input_queue[i])
+    if (model.input_queue[i].flow == 14'(flow) &&
+        longint'(model.input_queue[i].cycle) + 2 >= write_cycle &&
+        model.input_queue[i].reason == 3'(REASON_NONE))
+      flow_fifo[flow].push_back(model.input_queue[i].handle);
+  endfunction
+
+  // Completion cycle of an APB access against section Handshakes
+  function automatic void check_apb_timing(logic [17:0] address, bit write, longint start);
+    int unsigned index;
+    int unsigned kind;
+    longint init;
+    bit late;
+    kind = model.decode(address, index);
+    init = longint'(model.init_cycles);
+    if (kind == REG_UNMAPPED) return;
+    if (kind != REG_FLOW) begin
+      if (cycle != start)
+        tb_fail($sformatf(
+                "cycle=%0d register %s of 0x%05h began its access phase in cycle %0d, %s",
+                cycle,
+                write ? "write" : "read",
+                address,
+                start,
+                "a register access completes in its first access-phase cycle"
+                ));
+      return;
+    end
+    table_accesses++;
+    if (start < init) late = cycle != init + 3;
+    else late = cycle < start + 3 || cycle > start + 4 || (cycle - init) % 2 != 1;
+    if (late)
+      tb_fail($sformatf(
+              "cycle=%0d flow-table %s of flow %0d from cycle %0d completes outside %s",
+              cycle,
+              write ? "write" : "read",
+              index,
+              start,
+              (start < init) ? $sformatf(
+                  "cycle %0d", init + 3
+              ) : "a + 3 or a + 4 in the second cycle of a slot"
+              ));
+  endfunction
+
   // Forget everything at reset
   function automatic void restart();
     model.reset();
@@ -196,6 +258,7 @@ module sqm_scoreboard
         restart();
       end
       in_reset = 1;
+      apb_start = -1;
       cycle = 0;
       last_progress = 0;
     end else begin
@@ -306,13 +369,18 @@ module sqm_scoreboard
       // APB access that completes
       if (i_psel && i_penable && !i_pready && i_pslverr)
         tb_fail($sformatf("cycle=%0d o_pslverr high without o_pready", cycle));
+      if (i_psel && i_penable && apb_start < 0) apb_start = cycle;
       if (i_psel && i_penable && i_pready) begin
+        check_apb_timing(i_paddr, i_pwrite, apb_start);
+        apb_start = -1;
         if (i_pwrite) begin
           bit refuse;
+          int unsigned index;
           refuse = model.apb_write(cycle, i_paddr, i_pwdata, i_pstrb);
           if (refuse != i_pslverr)
             mismatch($sformatf("APB write 0x%05h=0x%08h strobe 0x%h", i_paddr, i_pwdata, i_pstrb),
                      $sformatf("PSLVERR=%0b", refuse), $sformatf("PSLVERR=%0b", i_pslverr));
+          if (!refuse && model.decode(i_paddr, index) == REG_FLOW) refresh_flow_order(index, cycle);
           write_count++;
         end else begin
           string expected;
