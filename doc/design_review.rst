@@ -141,7 +141,10 @@ the case has no test yet.
      - Not fixed. The suggested fix (two lists per bucket chosen by the finish
        time bit below the bucket index) changes the calendar order and is
        listed as a known issue.
-     - ``fairness_bucket_order``, which fails as long as the fix is not built.
+     - ``fairness_bucket_order`` (X at inverse weight 100,000 sets the bucket
+       width, I and J fill buckets in opposite order of packet size) and
+       ``fairness``, both with the fairness check on every removal, and
+       ``halves_drain`` for the order of the two lists.
    * - R14
      - An invalid descriptor was discarded without a discard credit, so the
        discard queue could overflow and leak a handle.
@@ -216,8 +219,11 @@ the case has no test yet.
      - Not built. The design keeps one list per bucket, so R13 stays open.
        Positions ordered by zone, bucket and half, a non-empty bit per half
        and a walker that goes from the lower to the upper list are the fix.
-     - No test yet. ``fairness_bucket_order`` shows the unfairness that the
-       fix must remove.
+     - ``halves_drain`` (both halves of a bucket filled behind a full head
+       window, then drained in the model's order), ``halves_one_empty`` (the
+       lower half emptied by departures or restamps while the upper half
+       holds a flow), the model's own ``bucket_halves`` case, and
+       ``fairness_bucket_order``.
    * - R21
      - Giving APB the admission lookup's port costs an enqueue slot per access
        under full load, and a class change accepted while a descriptor of the
@@ -227,6 +233,11 @@ the case has no test yet.
        first, so every flow-table access ends within four cycles. Counting
        waiting descriptors toward the refusal of a class change or disable,
        and taking the entry at admission, are not built.
-     - ``flow_table_load`` (worst wait and enqueue rate at 400 % load) and
-       ``flow_table_first_cycle``. The waiting-descriptor case has no test
-       yet.
+     - ``flow_table_load`` (reads and weight writes every 1,000 cycles at
+       400 % load, enqueue rate measured), ``flow_table_first_cycle``, and
+       ``waiting_weight_change``, ``waiting_class_change`` and
+       ``waiting_disable`` (a descriptor waiting for more than eight slots,
+       then transfers from S(j) - 4 to S(j) + 1 around a write that
+       completes in S(j) + 1). The scoreboard checks the completion cycle of
+       every APB access, and the model's ``flow_table_timing`` case the
+       boundary.

@@ -926,6 +926,9 @@ initial begin
     "many_flows_bucket": test_many_flows_bucket();
     "flow_table_load": test_flow_table_load();
     "flow_table_first_cycle": test_flow_table_first_cycle();
+    "waiting_weight_change": test_waiting(WAIT_WEIGHT);
+    "waiting_class_change": test_waiting(WAIT_CLASS);
+    "waiting_disable": test_waiting(WAIT_DISABLE);
     "loss_ratio": test_loss_ratio();
     default: run_sched_test(name);
   endcase

@@ -829,7 +829,7 @@ task automatic test_many_flows_bucket();
     for (int unsigned i = 0; i < 200; i++) u_fabric.send_any(flows[i], 64 + $urandom % 193);
   wait_cycles(40);
   bucket_count = 0;
-  foreach (u_scoreboard.model.bucket_first[k]) if (k < 2 * int'(BUCKETS_PER_ZONE)) bucket_count++;
+  foreach (u_scoreboard.model.bucket_first[k]) if (k < 4 * int'(BUCKETS_PER_ZONE)) bucket_count++;
   tb_note($sformatf(
           "cycle %0d: class 0 holds %0d packets in %0d buckets",
           now_cycle(),

@@ -92,7 +92,7 @@ task automatic wait_table_cycle(longint target);
   do @(negedge clk); while (table_cycle < target);
 endtask
 
-// Flow-table reads and unchanged writes every 1000 cycles under 64-byte overload
+// Flow-table reads and writes every 1000 cycles under 64-byte overload
 task automatic test_flow_table_load();
   int unsigned accesses;
   int unsigned reads;
@@ -158,8 +158,11 @@ task automatic test_flow_table_load();
         reads++;
       end
       1: begin
+        // Alternate each flow between its own weight and half of it
         flow = flow_ids[(i/4)%flow_ids.size()];
-        table_access(1, flow, enabled_words[(i/4)%flow_ids.size()], data);
+        data = enabled_words[(i/4)%flow_ids.size()];
+        if ((i / (4 * flow_ids.size())) % 2 == 0 && data[24:0] > 1) data[24:0] = data[24:0] / 2;
+        table_access(1, flow, data, data);
         writes++;
       end
       2: begin
@@ -264,11 +267,304 @@ task automatic test_flow_table_first_cycle();
             ));
 
   // Read the swept entry while a descriptor of it arrives
-  tb_note("read in the first cycle after a reset");
+  tb_note("read in the first cycle after the sweep");
   reset_block(4 + $urandom % 8);
   first_cycle_round(0, flow, flow, 0);
   write_ok(ADDR_FLOW + 18'(4 * flow), flow_word(1, 1, 512));
   for (int unsigned i = 0; i < 4; i++) u_fabric.send_any(flow, 64);
   wait_cycles(200);
+
+  // ENABLE written in cycle 0, a descriptor offered from cycle 1, a table read behind them
+  tb_note("register write in the first cycle after reset");
+  reset_in_access(flow);
+  finish_test();
+endtask
+
+// Release reset so that a register write has its access phase in cycle 0
+task automatic reset_in_access(int unsigned flow);
+  logic [31:0] data;
+  bit slverr;
+  bit aborted;
+  @(posedge clk);
+  rst_n <= 0;
+  repeat (4 + $urandom % 8) @(posedge clk);
+  u_apb.hold_in_reset = 1;
+  @(negedge clk);
+  fork
+    u_apb.access(1, ADDR_CTRL, 1, 4'hF, data, slverr, aborted);
+    begin
+      @(posedge clk);
+      rst_n <= 1;
+    end
+  join
+  u_apb.hold_in_reset = 0;
+  $display("measured: CTRL write, access phase from cycle %0d, PREADY in %0d", u_apb.last_start,
+           u_apb.last_end);
+  if (aborted || slverr || u_apb.last_start != 0 || u_apb.last_end != 0)
+    tb_fail($sformatf(
+            "CTRL write with its access phase in cycle 0 ended in cycle %0d (aborted %0b, %s)",
+            u_apb.last_end,
+            aborted,
+            slverr ? "refused" : "accepted"
+            ));
+  fork
+    u_fabric.send_any(flow, 64);
+    begin
+      u_apb.access(0, ADDR_FLOW + 18'(4 * flow), 0, 4'h0, data, slverr, aborted);
+      $display("measured: flow-table read, access phase from cycle %0d, PREADY in %0d",
+               u_apb.last_start, u_apb.last_end);
+      if (u_apb.last_end != longint'(INIT_CYCLES) + 3)
+        tb_fail($sformatf(
+                "flow-table read from cycle %0d completed in cycle %0d, expected %0d",
+                u_apb.last_start,
+                u_apb.last_end,
+                INIT_CYCLES + 3
+                ));
+    end
+  join
+  $display("measured: descriptor offered from cycle 1, transferred in cycle %0d",
+           table_first_enqueue);
+  if (table_first_enqueue != longint'(INIT_CYCLES))
+    tb_fail($sformatf(
+            "first enqueue transfer in cycle %0d, not %0d", table_first_enqueue, INIT_CYCLES));
+  write_ok(ADDR_FLOW + 18'(4 * flow), flow_word(1, 1, 512));
+  for (int unsigned i = 0; i < 4; i++) u_fabric.send_any(flow, 64);
+  wait_cycles(200);
+endtask
+
+// Kinds of flow-table write made while a descriptor of the flow waits
+localparam int unsigned WAIT_WEIGHT = 0;
+localparam int unsigned WAIT_CLASS = 1;
+localparam int unsigned WAIT_DISABLE = 2;
+
+// Flows of the waiting-descriptor tests
+int unsigned wait_flow = 0;
+int unsigned wait_rival = 0;
+int unsigned wait_filler = 0;
+int unsigned wait_fill_a = 0;
+int unsigned wait_fill_b = 0;
+
+function automatic string wait_kind_text(int unsigned kind);
+  case (kind)
+    WAIT_WEIGHT: return "weight change";
+    WAIT_CLASS: return "class change";
+    default: return "disable";
+  endcase
+endfunction
+
+// Word that the test writes to the waiting flow
+function automatic logic [31:0] wait_word(int unsigned kind);
+  case (kind)
+    WAIT_WEIGHT: return flow_word(1, 0, 1024);
+    WAIT_CLASS: return flow_word(1, 2, 256);
+    default: return flow_word(0, 0, 256);
+  endcase
+endfunction
+
+// Fill the buffer exactly with the MAC and the buffer manager held and every
+// transmit and discard credit used, so that no descriptor can be admitted
+task automatic block_admission();
+  use_tx_credits(wait_filler);
+  u_bufmgr.hold = 1;
+  fill_to(corner_full_mark, wait_fill_a, wait_fill_b);
+  while (disc_credits_free() != 0) begin
+    u_fabric.send_any(($urandom % 2 == 0) ? wait_fill_a : wait_fill_b, 9216);
+    wait_cycles(30);
+  end
+  fill_to(NUM_CELLS, wait_fill_a, wait_fill_b);
+  wait_cycles(40);
+  if (u_scoreboard.model.occupancy != NUM_CELLS)
+    tb_fail($sformatf(
+            "cycle=%0d buffer not held full: %0d cells", now_cycle(), u_scoreboard.model.occupancy
+            ));
+  tb_note($sformatf("cycle %0d: buffer full, admission blocked", now_cycle()));
+endtask
+
+// A descriptor of the flow waits for more than eight slots, then the write
+task automatic waiting_long(int unsigned kind);
+  bit slverr;
+  logic [31:0] data;
+  longint sent_cycle;
+  write_ok(ADDR_STATUS, 2);
+  block_admission();
+  u_fabric.send_any(wait_flow, 300);
+  sent_cycle = u_scoreboard.last_enqueue;
+  wait_cycles(40);
+  if (u_scoreboard.model.input_queue.size() != 1)
+    tb_fail($sformatf(
+            "cycle=%0d %0d descriptors wait, expected 1",
+            now_cycle(),
+            u_scoreboard.model.input_queue.size()
+            ));
+  write_reg(ADDR_FLOW + 18'(4 * wait_flow), wait_word(kind), slverr);
+  tb_note($sformatf(
+          "%s of flow %0d in cycle %0d, its descriptor waiting since cycle %0d (%0d slots): %s",
+          wait_kind_text(
+              kind
+          ),
+          wait_flow,
+          u_apb.last_end,
+          sent_cycle,
+          (u_apb.last_end - sent_cycle) / 2,
+          slverr ? "refused" : "accepted"
+          ));
+  if (kind == WAIT_WEIGHT && slverr) tb_fail("weight change with a descriptor waiting refused");
+  if (kind != WAIT_WEIGHT && !slverr)
+    tb_fail($sformatf("%s with a descriptor waiting accepted", wait_kind_text(kind)));
+  read_reg(ADDR_STATUS, data);
+  if (data[1] != (kind != WAIT_WEIGHT))
+    tb_fail($sformatf("STATUS.ERROR %0b after the %s", data[1], wait_kind_text(kind)));
+
+  // Later packets of the flow, then let everything drain
+  for (int unsigned i = 0; i < 3; i++) u_fabric.send_any(wait_flow, 64 + 100 * i);
+  u_fabric.send_any(wait_rival, 200);
+  wait_cycles(40);
+  drain_all();
+  write_ok(ADDR_STATUS, 2);
+endtask
+
+// The write completes in cycle w = S(j) + 1 and the flow's descriptor
+// transfers in cycle w - offset. Offsets 3 and more fall before S(j) - 1, so
+// the descriptor waits under the old entry.
+task automatic waiting_boundary(int unsigned kind, int unsigned offset);
+  longint write_end;
+  longint transfer;
+  bit slverr;
+  bit aborted;
+  bit late_entry;
+  int unsigned flow_handle;
+  int unsigned rival_handle;
+  int flow_position;
+  int rival_position;
+  int unsigned class2_before;
+  int unsigned disabled_before;
+  logic [31:0] data;
+
+  // Restore the flow while it is idle, keep both flows waiting behind a held MAC
+  write_ok(ADDR_FLOW + 18'(4 * wait_flow), flow_word(1, 0, 256));
+  use_tx_credits(wait_filler);
+  u_scoreboard.keep_log = 1;
+  u_scoreboard.tx_log.delete();
+  class2_before = u_scoreboard.model.transmitted[2];
+  disabled_before = u_scoreboard.reason_count[REASON_DISABLED_FLOW];
+  rival_handle = pool.next_free();
+  u_fabric.send(wait_rival, 200, rival_handle);
+  wait_cycles(20);
+
+  // Place the access phase three cycles before the second cycle of a slot
+  write_end = table_cycle + 24;
+  if ((write_end - longint'(INIT_CYCLES)) % 2 == 0) write_end++;
+  transfer = write_end - longint'(offset);
+  fork
+    begin
+      wait_table_cycle(write_end - 4);
+      u_apb.access(1, ADDR_FLOW + 18'(4 * wait_flow), wait_word(kind), 4'hF, data, slverr, aborted);
+    end
+    begin
+      wait_table_cycle(transfer - 1);
+      flow_handle = pool.next_free();
+      u_fabric.send(wait_flow, 100, flow_handle);
+    end
+  join
+  if (u_apb.last_end != write_end || u_scoreboard.last_enqueue != transfer)
+    tb_fail($sformatf(
+            "cycle=%0d write planned to complete in cycle %0d and transfer in %0d, seen %0d and %0d",
+            now_cycle(),
+            write_end,
+            transfer,
+            u_apb.last_end,
+            u_scoreboard.last_enqueue
+            ));
+
+  // Transfers from S(j) - 1 on take the new entry and are not counted
+  late_entry = offset <= 2;
+  tb_note($sformatf(
+          "%s completes in cycle %0d, transfer in cycle %0d (w - %0d): %s",
+          wait_kind_text(
+              kind
+          ),
+          write_end,
+          transfer,
+          offset,
+          slverr ? "refused" : "accepted"
+          ));
+  if (kind != WAIT_WEIGHT && slverr == late_entry)
+    tb_fail($sformatf(
+            "%s with a transfer in cycle w - %0d %s",
+            wait_kind_text(
+                kind
+            ),
+            offset,
+            slverr ? "refused" : "accepted"
+            ));
+  if (kind == WAIT_WEIGHT && slverr) tb_fail("weight change refused");
+  wait_cycles(40);
+  drain_all();
+  u_scoreboard.keep_log = 0;
+
+  // The rival finishes at 51200; the flow at 25600 with the old weight, 102400 with the new
+  case (kind)
+    WAIT_WEIGHT: begin
+      flow_position  = -1;
+      rival_position = -1;
+      foreach (u_scoreboard.tx_log[i]) begin
+        if (u_scoreboard.tx_log[i] == flow_handle) flow_position = i;
+        if (u_scoreboard.tx_log[i] == rival_handle) rival_position = i;
+      end
+      if (flow_position < 0 || rival_position < 0 || (flow_position > rival_position) != late_entry)
+        tb_fail($sformatf(
+                "weight change with a transfer in w - %0d: expected the %s weight",
+                offset,
+                late_entry ? "new" : "old"
+                ));
+    end
+    WAIT_CLASS: begin
+      if ((u_scoreboard.model.transmitted[2] != class2_before) != late_entry)
+        tb_fail($sformatf(
+                "class change with a transfer in w - %0d: descriptor sent in class %s",
+                offset,
+                late_entry ? "0" : "2"
+                ));
+    end
+    default: begin
+      if ((u_scoreboard.reason_count[REASON_DISABLED_FLOW] != disabled_before) != late_entry)
+        tb_fail($sformatf(
+                "disable with a transfer in w - %0d: descriptor %s",
+                offset,
+                late_entry ? "transmitted" : "discarded as DISABLED_FLOW"
+                ));
+    end
+  endcase
+  write_ok(ADDR_STATUS, 2);
+endtask
+
+// Class change, disable or weight change of a flow with a descriptor waiting
+task automatic test_waiting(int unsigned kind);
+  wait_init();
+  write_ok(ADDR_CTRL, 1);
+  write_ok(ADDR_BUCKET_SHIFT, 14);
+  wait_flow   = fresh_flow();
+  wait_rival  = fresh_flow();
+  wait_filler = fresh_flow();
+  wait_fill_a = fresh_flow();
+  wait_fill_b = fresh_flow();
+  write_ok(ADDR_FLOW + 18'(4 * wait_flow), flow_word(1, 0, 256));
+  write_ok(ADDR_FLOW + 18'(4 * wait_rival), flow_word(1, 0, 256));
+  write_ok(ADDR_FLOW + 18'(4 * wait_filler), flow_word(1, 1, 256));
+  write_ok(ADDR_FLOW + 18'(4 * wait_fill_a), flow_word(1, 3, 256));
+  write_ok(ADDR_FLOW + 18'(4 * wait_fill_b), flow_word(1, 1, 300));
+  u_mac.paced = 0;
+  u_mac.stall_permille = 0;
+  u_bufmgr.busy_permille = 0;
+
+  // Long wait behind a full buffer
+  tb_note($sformatf("%s while a descriptor waits behind a full buffer", wait_kind_text(kind)));
+  waiting_long(kind);
+
+  // Transfers from S(j) - 4 to S(j) + 1 around a write that completes in S(j) + 1
+  for (int offset = 5; offset >= 0; offset--) begin
+    if (kind != WAIT_WEIGHT) write_ok(ADDR_FLOW + 18'(4 * wait_flow), flow_word(1, 0, 256));
+    waiting_boundary(kind, offset);
+  end
   finish_test();
 endtask

@@ -821,6 +821,6 @@ task automatic run_sched_test(string name);
     "empty_class_discard": test_empty_class_discard();
     "pushout_restart": test_pushout_restart();
     "lone_flow_pushout": test_lone_flow_pushout();
-    default: tb_fail("unknown test");
+    default: run_calendar_test(name);
   endcase
 endtask

@@ -201,5 +201,6 @@ module tb_top
   `include "sqm_tests_flowtable.svh"
   `include "sqm_tests_loss.svh"
   `include "sqm_tests_sched.svh"
+  `include "sqm_tests_calendar.svh"
 
 endmodule

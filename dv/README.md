@@ -127,6 +127,13 @@ that the sweep length follows the other parameter. Their runs are in
 | `empty_class_discard` | The buffer is filled to the full mark with two classes, then one packet is sent into an empty class, so that a full discard falls due in its admission slot. |
 | `pushout_restart` | Flow A alone in class 0 with the buffer at the mark, then one cell over the mark and flow B's first packet at gaps of 0 to 5 cycles before or after it, so that a pushout empties the class just before B arrives or finds B not yet visible. |
 | `lone_flow_pushout` | One flow of 64-byte packets fills the buffer above the mark, then the MAC takes 148.8 Mpps with stalls of 1 to 8 cycles, so that pushouts fall between departures of the flow. It prints removals per slot and how many pushouts fell between two departures in consecutive slots. |
+| `halves_drain` | Class 0 at buckets of 256 bytes holds more flows in bucket 0 than the head window's 8 entries, and behind them flows in both halves of bucket 1, each upper-half flow inserted before its lower-half partner. Every flow sends four packets, so restamps spread over later buckets and halves. The MAC then drains the class, and the first packets of the lower half must all leave before any of the upper half. |
+| `halves_one_empty` | In 24 rounds, 0 to 12 flows in bucket 0, then 1 to 3 flows in the lower half and one flow in the upper half of bucket 1. The lower half empties by departures, or in the later rounds by restamps out of the bucket, and the upper-half flow must still leave. |
+| `window_insert_behind` | 24 to 39 flows of class 0 with inverse weights from 1/4 to 16, on-off arrivals at 110 % load and short MAC stalls, so that new heads and restamps land behind the head window's last entry while the walker searches beyond it (`cp_search_missed_insert`). |
+| `bucket_clear_search` | 32 to 63 flows of class 0, one packet at a time each in a bucket of its own, at 90 % load with the MAC always ready, so that removals clear buckets while the walker searches (`cp_search_clear_race`). |
+| `flow_table_load` | 64-byte packets at 400 % load fill the buffer behind a held MAC, which then runs at line rate. Every 1,000 cycles a flow-table read or write is made, and the writes alternate enabled flows between their weight and half of it. Every access must complete within the bound of section Handshakes, and the test prints the waits and the enqueue rate, which must stay at one per slot. |
+| `flow_table_first_cycle` | A flow-table write and then a read with their access phase in the first cycle after the sweep, each with an enqueue transfer in that cycle. Then a reset is released so that a `CTRL` write has its access phase in cycle 0, with a descriptor offered from cycle 1 that must transfer in cycle `INIT_CYCLES` and a flow-table read that must complete in cycle `INIT_CYCLES + 3`. |
+| `waiting_weight_change`, `waiting_class_change`, `waiting_disable` | With the buffer exactly full behind a held MAC and buffer manager, a descriptor of the flow waits for more than eight slots when its weight, class or enable is written. The class change and the disable must be refused with `PSLVERR` and `ERROR`, the weight change accepted. Then six rounds place the write's completion in cycle w = S(j) + 1 and the flow's transfer in cycle w - 5 to w. Transfers up to w - 3 keep the old entry and make a class change or disable refused, and later ones take the new entry (a class change, a discard as `DISABLED_FLOW`, or the new weight, which orders the flow behind a rival flow). |
 
 ## Checks
 
@@ -144,6 +151,10 @@ The scoreboard checks, on every cycle:
 - the valid/ready rules of the three streams and of APB (as concurrent
   assertions), quiet outputs during reset and during the initialization
   sweep, and the conditions under which `o_enq_ready` may be high;
+- that a register access completes in its first access-phase cycle, and a
+  flow-table access in cycle a + 3 or a + 4, whichever is the second cycle of
+  a slot, or in cycle `INIT_CYCLES + 3` when its access phase began during
+  the sweep;
 - that no entry is offered before S(k) + 4 of the slot k that decided it, and
   that an entry with nothing ahead of it is offered within 1000 cycles even
   while ready is held low;
@@ -228,6 +239,18 @@ admission, a class that restarts under an arrival in the same slot, a full
 discard that falls back past a flow that is not yet visible, a pushout that
 leaves such a flow alone in its class, and the meters and loss weight of one
 interval.
+
+The model keeps two lists per bucket and orders a class by zone, bucket and
+half, then by insertion. It applies a flow-table write as section Flow-table
+writes gives. A descriptor is checked against the entry left by the writes
+that complete up to two cycles after its transfer, so a write reclassifies
+the descriptors of its flow taken in the two cycles before it, and the
+scoreboard updates its per-flow order for them. The model steps slot j in
+the cycle before S(j), so a write that completes in S(j) + 1 finds slot j
+already applied. Its refusal check therefore also counts a packet of the
+flow removed, or a descriptor of the flow taken off the input queue, in
+slot j. The APB master records the first access-phase cycle and the
+completion cycle of every access (`last_start`, `last_end`).
 
 A flow that is not yet visible stays in its bucket list in insertion order,
 and the model skips it when it looks for the class head, so it can overtake
