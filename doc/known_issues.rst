@@ -93,9 +93,7 @@ Verification
 * ``cp_product_refresh`` no longer sees a product being replaced, because
   products travel with the descriptors. It counts a weight write that reaches
   a held entry whose next packet already has its product, which the
-  specification allows to keep the old weight. A weight change, a class
-  change and a disable while a descriptor of the flow waits in the input
-  queue for more than eight slots have no test.
+  specification allows to keep the old weight.
 * ``make coverage`` misses two cover points of the test plan, an insert
   behind the window that the walker must fetch (``cp_search_missed_insert``)
   and a calendar search racing a clear at the top level

@@ -598,12 +598,15 @@ task automatic drain_flow(int unsigned flow, output bit drained);
   end
 endtask
 
-// Weights, classes, enables and delay bounds changed under traffic
+// Weights, classes, enables and delay bounds changed under traffic. Flow-table
+// writes take effect at an exact cycle, so only the delay bound is written
+// with the fabric held off.
 task automatic test_config_change();
   int unsigned flow;
   int unsigned index;
   int unsigned class_id;
   int unsigned changes;
+  int unsigned refused;
   bit drained;
   bit slverr;
   logic [31:0] data;
@@ -613,27 +616,23 @@ task automatic test_config_change();
   u_fabric.running = 1;
   reads_on = 1;
   changes = 0;
+  refused = 0;
   while (u_fabric.sent < packets) begin
     wait_cycles(100 + $urandom % 1000);
     index = $urandom % flow_ids.size();
     flow  = flow_ids[index];
-    case ($urandom % 4)
+    case ($urandom % 5)
       0: begin
         // Delay bound of a class with packets
         class_id = $urandom % NUM_CLASSES;
         quiet_write(ADDR_DELAY_BOUND + 18'(8 * class_id), $urandom % 20000, slverr);
       end
       1: begin
-        // Weight of an idle flow in its class
-        u_fabric.shares[index] = 0;
-        drain_flow(flow, drained);
-        if (drained) begin
-          read_reg(ADDR_FLOW + 18'(4 * flow), data);
-          class_id = data[27:25];
-          quiet_write(ADDR_FLOW + 18'(4 * flow), flow_word(
-                      1, class_id, draw_weight(weight_limit(class_shift[class_id]), 0)), slverr);
-        end
-        u_fabric.shares[index] = draw_weight(1000, 0);
+        // Weight of a flow that may hold or wait for packets
+        read_reg(ADDR_FLOW + 18'(4 * flow), data);
+        class_id = data[27:25];
+        write_reg(ADDR_FLOW + 18'(4 * flow), flow_word(
+                  1, class_id, draw_weight(weight_limit(class_shift[class_id]), 0)), slverr);
       end
       2: begin
         // Class change of an idle flow
@@ -641,10 +640,18 @@ task automatic test_config_change();
         drain_flow(flow, drained);
         if (drained) begin
           class_id = $urandom % NUM_CLASSES;
-          quiet_write(ADDR_FLOW + 18'(4 * flow), flow_word(
-                      1, class_id, draw_weight(weight_limit(class_shift[class_id]), 0)), slverr);
+          write_reg(ADDR_FLOW + 18'(4 * flow), flow_word(
+                    1, class_id, draw_weight(weight_limit(class_shift[class_id]), 0)), slverr);
         end
         u_fabric.shares[index] = draw_weight(1000, 0);
+      end
+      3: begin
+        // Class change under traffic, refused while the flow holds or waits for packets
+        class_id = $urandom % NUM_CLASSES;
+        write_reg(ADDR_FLOW + 18'(4 * flow), flow_word(
+                  1, class_id, draw_weight(weight_limit(class_shift[class_id]), 0)), slverr);
+        if (slverr) refused++;
+        write_reg(ADDR_STATUS, 2, slverr);
       end
       default: begin
         // Disable and enable again
@@ -652,16 +659,17 @@ task automatic test_config_change();
         drain_flow(flow, drained);
         if (drained) begin
           read_reg(ADDR_FLOW + 18'(4 * flow), data);
-          quiet_write(ADDR_FLOW + 18'(4 * flow), data & 32'h7FFF_FFFF, slverr);
+          write_reg(ADDR_FLOW + 18'(4 * flow), data & 32'h7FFF_FFFF, slverr);
           wait_cycles($urandom % 200);
-          quiet_write(ADDR_FLOW + 18'(4 * flow), data | 32'h8000_0000, slverr);
+          write_reg(ADDR_FLOW + 18'(4 * flow), data | 32'h8000_0000, slverr);
         end
         u_fabric.shares[index] = draw_weight(1000, 0);
       end
     endcase
     changes++;
   end
-  tb_note($sformatf("%0d configuration changes", changes));
+  tb_note($sformatf(
+          "%0d configuration changes, %0d class changes under traffic refused", changes, refused));
   finish_test();
 endtask
 

@@ -209,7 +209,7 @@ task automatic test_class_move();
   flow_y = fresh_flow();
   flow_z = fresh_flow();
   flow_filler = fresh_flow();
-  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(1, 0, 1500));
+  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(1, 0, 1300));
   write_ok(ADDR_FLOW + 18'(4 * flow_y), flow_word(1, 0, 256));
   write_ok(ADDR_FLOW + 18'(4 * flow_z), flow_word(1, 2, 256));
   write_ok(ADDR_FLOW + 18'(4 * flow_filler), flow_word(1, 1, 256));
@@ -239,12 +239,14 @@ task automatic test_class_move();
     tb_fail($sformatf("cycle=%0d X does not carry a finish that class 2 would take", now_cycle()));
 
   // Move X to class 2 and refill it
-  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(1, 2, 1500));
+  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(1, 2, 1300));
   wait_cycles(20);
   u_fabric.send(flow_x, 64, 32'hA0001);
   wait_cycles(40);
 
-  // Serve until X has left class 2 and V[2] has stepped back within its bucket
+  // Serve until X has left class 2 and V[2] has stepped back within its bucket.
+  // At inverse weight 1300 X finishes at 165120, in the lower half of bucket
+  // 10, where it was appended before Z's restamp to 163840.
   steps = 0;
   while (!(u_scoreboard.model.flow_count[flow_x] == 0 && u_scoreboard.model.vtime[2] == 64'd163840))
     step_departure(steps, "X gone and V[2] = 163840");
@@ -258,12 +260,13 @@ task automatic test_class_move();
   if (!u_scoreboard.model.prev_valid[flow_x] || distance == 0 || distance >= 16384)
     tb_fail($sformatf("cycle=%0d X finish not within one bucket ahead of V[2]", now_cycle()));
 
-  // Refill within one bucket width, so the previous finish is used
+  // Refill within one bucket width, so the previous finish is used. X lands in
+  // the lower half of bucket 15 ahead of Z's restamp, so V steps back to Z.
   u_fabric.send(flow_x, 64, 32'hA0002);
   wait_cycles(40);
   steps = 0;
-  while (!(u_scoreboard.model.flow_count[flow_x] == 0 && u_scoreboard.model.vtime[2] == 64'd262144))
-    step_departure(steps, "X gone and V[2] = 262144");
+  while (!(u_scoreboard.model.flow_count[flow_x] == 0 && u_scoreboard.model.vtime[2] == 64'd245760))
+    step_departure(steps, "X gone and V[2] = 245760");
   distance = (u_scoreboard.model.prev_finish[flow_x] - u_scoreboard.model.vtime[2]) & FIN_MASK;
   tb_note($sformatf(
           "cycle %0d: X finish %0d is %0d ahead of V[2]",
@@ -275,9 +278,9 @@ task automatic test_class_move();
     tb_fail($sformatf("cycle=%0d X finish not within one bucket ahead of V[2]", now_cycle()));
 
   // Disable and enable X, then refill within one bucket width
-  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(0, 2, 1500));
+  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(0, 2, 1300));
   wait_cycles(20);
-  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(1, 2, 1500));
+  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(1, 2, 1300));
   wait_cycles(20);
   u_fabric.send(flow_x, 64, 32'hA0003);
   wait_cycles(40);

@@ -114,7 +114,7 @@ that the sweep length follows the other parameter. Their runs are in
 | `invalid` | A third of the descriptors are invalid for each reason, with the discard stream stalled for long stretches. |
 | `reset` | Reset under traffic with the output streams stalled at random, register writes during the sweep, an enqueue in the first cycle after it together with either a waiting flow-table write or a register read whose access phase is that cycle, then traffic again. `+resets=N` repeats the reset. |
 | `due_wrap` | The cycle counter is written near 2^32, near 2^31 and at random while packets wait, so that due times wrap and EDD keys clamp. |
-| `config_change` | Delay bounds are changed under traffic, and weights, classes and enables of drained flows are rewritten. |
+| `config_change` | Delay bounds are changed under traffic with the fabric held off for ten cycles on each side, because their timing against an enqueue is free. Weights are rewritten under traffic, classes are changed on drained flows and tried on busy ones, where the refusal must match the model, and drained flows are disabled and enabled again. |
 | `full_mark` | Occupancy is brought exactly to the full mark, jumbos are sent on top until the discard credits run out, and the buffer is then filled exactly so that the next descriptor waits. |
 | `epoch_wrap` | A flow empties its class, the class restarts 65535 more times until its epoch wraps, and the flow's previous finish is used again, which a hand-computed order checks. |
 | `registers` | Reset values, read-back, every kind of refused write, and the sticky `ERROR` bit. |
