@@ -230,9 +230,12 @@ the case has no test yet.
        flow waits in the input queue admits it into the old class.
      - medium
      - APB reads its own copy of the flow configuration, written with the
-       first, so every flow-table access ends within four cycles. Counting
-       waiting descriptors toward the refusal of a class change or disable,
-       and taking the entry at admission, are not built.
+       first, so every flow-table access ends within four cycles. A write
+       takes effect between two slots and applies from the transfer two
+       cycles before it completes. The refusal of a class change or disable
+       counts the descriptors of the flow in the input queue, found by a
+       parallel compare against a flow-ID register per queue entry and
+       pipeline stage.
      - ``flow_table_load`` (reads and weight writes every 1,000 cycles at
        400 % load, enqueue rate measured), ``flow_table_first_cycle``, and
        ``waiting_weight_change``, ``waiting_class_change`` and
