@@ -27,21 +27,6 @@ Design
   The unit runs of ``sqm_virtual_time``, ``sqm_departure_apply`` and
   ``sqm_admission`` fail on input-to-output paths (-423.2 ps, -444.9 ps and
   -198.4 ps) that only the full run can confirm.
-* Within a bucket, flows leave in insertion order. This allows close to two
-  bucket widths of unfairness where the requirement allows one (review R13).
-  Two lists per bucket, chosen by the finish-time bit below the bucket index,
-  are not built (review R20). ``fairness_bucket_order`` and ``fairness`` fail
-  for this reason and are listed in ``dv/tests/cases/known_failures.txt``.
-* The reference model applies a flow-table write to the descriptors
-  transferred after the write completes, and it checks a class change or
-  disable against the packets that the flow holds in the completion cycle,
-  without the descriptors that wait in the input queue. The RTL follows the specification, which
-  applies the write from the transfer two cycles before its completion and
-  also refuses it while a descriptor of the flow waits in the input queue.
-  Until the model follows the specification, a test that rewrites the entry
-  of a flow within two cycles of a transfer of that flow, or changes its
-  class while a descriptor of it waits, can mismatch. The tests change the
-  class of a flow only after it has drained (review R21).
 * The discard counter stays within -max(LW, 1.0) to LW. For a loss weight
   below 1.0 it can reach below -LW (down to -1.0), so the requirement's
   invariant (within one loss weight of zero) holds only for LW of 1.0 or more.

@@ -100,14 +100,14 @@ machine, on the RTL of this repository unless the line says otherwise.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 99 runs: 94 pass, 5 known failures (`fairness`, `fairness_bucket_order` and one `loss_ratio` point, listed in `dv/tests/cases/known_failures.txt`) | `make test` |
+| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 99 runs on the RTL with one list per bucket: 94 pass, 5 known failures (`fairness`, `fairness_bucket_order` and one `loss_ratio` point). The current list has 113 runs, which have not been run together through `make test`. Run alone on this RTL, every line passes but the listed `loss_ratio` point | `make test`, and the lines of `dv/tests/cases/regress.txt` run alone |
 | Unit tests of the calendar and the loss calibration, conservation assertions in simulation | 6, 4 and 10 runs pass | `make test` |
 | Removals per slot, one backlogged flow of 64-byte packets, MAC always ready | 1.0000 (10,000 in 20,000 cycles), both builds | `make test` (`lone_flow_rate`) |
 | Removals per slot, one flow per bucket in every class | 1.0000, both builds | `make test` (`one_flow_per_bucket`) |
 | Enqueues and departures per cycle, 64-byte packets offered every two cycles, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (one every 2.5804 cycles, 148.81 Mpps), 11,247 pushouts, both builds | `make test` (`rate_pushout`) |
 | Removals per slot, one flow of 64-byte packets above the full mark, MAC at 148.8 Mpps with short stalls | 1.0000, with 2,029 (default) and 2,001 (minimum) pushouts between two departures in 10,000 slots | `make test` (`lone_flow_pushout`) |
-| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | broken, the worst pair 1.33 times the bound at the default size and 1.45 at the minimum (known issue) | `make test` (`fairness`) |
-| Flow-table reads and rewrites every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles, 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
+| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | met, the worst pair at 0.988 of the bound at the default size and 0.955 at the minimum, with two lists per bucket | `fairness` regression lines (seeds 1 and 5) run alone, not through `make test` |
+| Flow-table reads and weight writes every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles, 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
 | Calendar search returns the earliest set bucket in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 cycles | `make formal` |
 | Line and branch coverage of the RTL | 99.2 % of lines, 98.8 % of branches, 36 of 38 cover points | `make coverage` |
