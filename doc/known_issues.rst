@@ -85,7 +85,15 @@ Verification
   and a calendar search racing a clear at the top level
   (``cp_search_clear_race``, which the calendar unit test does reach). They
   are listed in ``dv/coverage/known_shortfalls.txt``, which the target
-  reports but does not fail on.
+  reports but does not fail on. ``window_insert_behind`` and
+  ``bucket_clear_search`` aim at them with many flows of one class at full
+  load, but a coverage build of the minimum size with seeds 5 and 6 of each
+  reached neither.
+* The coverage build stops at ``cp_reset_with_packets`` in
+  ``dv/coverage/sqm_cover_points.sv``, which reads ``u_admission.o_occupancy``,
+  a port that the admission no longer has since the flow-table rework.
+  ``make coverage`` fails until the cover point reads the occupancy again.
+  The coverage run above left that one cover point out.
 * Four mutants survive with neither a killing test nor a proof. They are
   listed with their reasons in ``dv/mutants/known_survivors.txt``, which
   ``make mutants`` reports without failing:
