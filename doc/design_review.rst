@@ -142,8 +142,10 @@ the case has no test yet.
        index, with the lower half served first (see R20). Flows leave in
        insertion order only within a half, so the ordering error stays within
        one bucket width.
-     - ``fairness_bucket_order`` and ``fairness`` on the default and minimum
-       builds.
+     - ``fairness_bucket_order`` (X at inverse weight 100,000 sets the bucket
+       width, I and J fill buckets in opposite order of packet size) and
+       ``fairness``, both with the fairness check on every removal, on the
+       default and minimum builds.
    * - R14
      - An invalid descriptor was discarded without a discard credit, so the
        discard queue could overflow and leak a handle.
@@ -219,9 +221,12 @@ the case has no test yet.
        per half with the summaries over both halves, so a bucket stays in the
        summaries until both halves are empty. A search returns a half, and the
        walker searches from the upper half of a bucket after its lower list.
-     - ``bucket_halves`` (both halves of one bucket behind a full window, then
-       drained), the calendar unit test (set and clear of each half, a search
-       from an upper half, one half emptied while the other holds a flow),
+     - ``bucket_halves`` and ``halves_drain`` (both halves of one bucket
+       behind a full window, then drained), ``halves_one_empty`` (the lower
+       half emptied while the upper half holds a flow), the model's own
+       ``bucket_halves`` case, the calendar unit test (set and clear of each
+       half, a search from an upper half, one half emptied while the other
+       holds a flow), the departure unit's ``bucket_halves`` case,
        ``formal/calendar`` at the half level, ``fairness_bucket_order`` and
        ``fairness``.
    * - R21
@@ -236,6 +241,11 @@ the case has no test yet.
        counts the descriptors of the flow in the input queue, found by a
        parallel compare against a flow-ID register per queue entry and
        pipeline stage.
-     - ``flow_table_load`` (worst wait and enqueue rate at 400 % load) and
-       ``flow_table_first_cycle``. The waiting-descriptor case has no test
-       yet.
+     - ``flow_table_load`` (reads and weight writes every 1,000 cycles at
+       400 % load, enqueue rate measured), ``flow_table_first_cycle``, and
+       ``waiting_weight_change``, ``waiting_class_change`` and
+       ``waiting_disable`` (a descriptor waiting for more than eight slots,
+       then transfers from S(j) - 4 to S(j) + 1 around a write that
+       completes in S(j) + 1). The scoreboard checks the completion cycle of
+       every APB access, and the model's ``flow_table_timing`` case the
+       boundary.

@@ -93,16 +93,16 @@ Verification
 * ``cp_product_refresh`` no longer sees a product being replaced, because
   products travel with the descriptors. It counts a weight write that reaches
   a held entry whose next packet already has its product, which the
-  specification allows to keep the old weight. A weight change, a class
-  change and a disable while a descriptor of the flow waits in the input
-  queue have no test, and neither has a write that completes within two
-  cycles of a transfer of its flow.
+  specification allows to keep the old weight.
 * ``make coverage`` misses two cover points of the test plan, an insert
   behind the window that the walker must fetch (``cp_search_missed_insert``)
   and a calendar search racing a clear at the top level
   (``cp_search_clear_race``, which the calendar unit test does reach). They
   are listed in ``dv/coverage/known_shortfalls.txt``, which the target
-  reports but does not fail on.
+  reports but does not fail on. ``window_insert_behind`` and
+  ``bucket_clear_search`` aim at them with many flows of one class at full
+  load, but a coverage build of the minimum size with seeds 5 and 6 of each
+  reached neither.
 * Five mutants survive with neither a killing test nor a proof. They are
   listed with their reasons in ``dv/mutants/known_survivors.txt``, which
   ``make mutants`` reports without failing:

@@ -294,7 +294,7 @@ module sqm_cover_points
   cp_discard_stall :
   cover property (@(posedge i_clk) i_disc_valid && !i_disc_ready);
   cp_reset_with_packets :
-  cover property (@(posedge i_clk) !i_rst_n && (u_admission.o_occupancy != '0));
+  cover property (@(posedge i_clk) !i_rst_n && (u_admission.occupancy_r != '0));
 
 endmodule
 

@@ -209,7 +209,7 @@ task automatic test_class_move();
   flow_y = fresh_flow();
   flow_z = fresh_flow();
   flow_filler = fresh_flow();
-  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(1, 0, 1500));
+  write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(1, 0, 1300));
   write_ok(ADDR_FLOW + 18'(4 * flow_y), flow_word(1, 0, 256));
   write_ok(ADDR_FLOW + 18'(4 * flow_z), flow_word(1, 2, 256));
   write_ok(ADDR_FLOW + 18'(4 * flow_filler), flow_word(1, 1, 256));
@@ -238,15 +238,15 @@ task automatic test_class_move();
       u_scoreboard.model.prev_epoch[flow_x] != u_scoreboard.model.epoch[2])
     tb_fail($sformatf("cycle=%0d X does not carry a finish that class 2 would take", now_cycle()));
 
-  // Move X to class 2 and refill it. Weight 1300 puts its finish from V[2] = 81920
-  // (165120) in the lower half of bucket 10, ahead of Z10 (163840), which is
-  // inserted behind it.
+  // Move X to class 2 and refill it
   write_ok(ADDR_FLOW + 18'(4 * flow_x), flow_word(1, 2, 1300));
   wait_cycles(20);
   u_fabric.send(flow_x, 64, 32'hA0001);
   wait_cycles(40);
 
-  // Serve until X has left class 2 and V[2] has stepped back within its bucket
+  // Serve until X has left class 2 and V[2] has stepped back within its bucket.
+  // At inverse weight 1300 X finishes at 165120, in the lower half of bucket
+  // 10, where it was appended before Z's restamp to 163840.
   steps = 0;
   while (!(u_scoreboard.model.flow_count[flow_x] == 0 && u_scoreboard.model.vtime[2] == 64'd163840))
     step_departure(steps, "X gone and V[2] = 163840");
@@ -260,8 +260,8 @@ task automatic test_class_move();
   if (!u_scoreboard.model.prev_valid[flow_x] || distance == 0 || distance >= 16384)
     tb_fail($sformatf("cycle=%0d X finish not within one bucket ahead of V[2]", now_cycle()));
 
-  // Refill within one bucket width, so the previous finish is used. X then
-  // finishes at 248320, in the lower half of bucket 15 ahead of Z15 (245760).
+  // Refill within one bucket width, so the previous finish is used. X lands in
+  // the lower half of bucket 15 ahead of Z's restamp, so V steps back to Z.
   u_fabric.send(flow_x, 64, 32'hA0002);
   wait_cycles(40);
   steps = 0;
@@ -917,7 +917,7 @@ task automatic test_many_flows_bucket();
     for (int unsigned i = 0; i < 200; i++) u_fabric.send_any(flows[i], 64 + $urandom % 193);
   wait_cycles(40);
   bucket_count = 0;
-  foreach (u_scoreboard.model.bucket_first[k]) if (k < 2 * int'(BUCKETS_PER_ZONE)) bucket_count++;
+  foreach (u_scoreboard.model.bucket_first[k]) if (k < 4 * int'(BUCKETS_PER_ZONE)) bucket_count++;
   tb_note($sformatf(
           "cycle %0d: class 0 holds %0d packets in %0d buckets",
           now_cycle(),
