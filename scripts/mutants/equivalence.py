@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Mutant equivalence proof with eqy"""
+"""Mutant equivalence proof with eqy or a SymbiYosys miter"""
 
 import argparse
 import os
+import re
 import subprocess
 from pathlib import Path
 
@@ -31,6 +32,37 @@ engine smtbmc yices
 """
 
 
+SBY = """[options]
+mode prove
+depth {depth}
+
+[engines]
+{engine}
+
+[script]
+read_slang -D SYNTHESIS --top {top} {names} {params}
+prep -top {top}
+
+[files]
+{files}
+"""
+
+
+# Prove the unit and its mutant equal in a miter, renaming the mutated module
+def miter_proof(args, row, work, files, params):
+    unit = Path(row["file"]).stem
+    miter = (ROOT / args.miter).resolve()
+    gate = work / f"{unit}_gate.sv"
+    text = (work / "gate" / row["file"]).read_text()
+    gate.write_text(re.sub(rf"\bmodule\s+{unit}\b", f"module {unit}_gate", text, count=1))
+    paths = [ROOT / file for file in files] + [gate, miter]
+    (work / "proof.sby").write_text(SBY.format(
+        engine=args.engine, depth=args.depth, top=miter.stem, names=" ".join(path.name for path in paths),
+        params=params, files="\n".join(str(path) for path in paths)))
+    command = ["sby", "-f", "-d", str(work / "sby"), str(work / "proof.sby")]
+    return subprocess.run(command, capture_output=True, text=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Prove a mutant equivalent to the unit it changes")
     parser.add_argument("id")
@@ -40,6 +72,9 @@ def main():
     parser.add_argument("--depth", type=int, default=5)
     parser.add_argument("--sat-timeout", type=int, default=60,
                         help="seconds of the sat strategy on a partition before sby takes it over")
+    parser.add_argument("--miter", help="SystemVerilog miter of the unit and <unit>_gate, "
+                        "proved with SymbiYosys instead of eqy")
+    parser.add_argument("--engine", default="smtbmc yices", help="SymbiYosys engine of a miter proof")
     parser.add_argument("--build", default=str(ROOT / "build/mutants/equivalence"))
     args = parser.parse_args()
 
@@ -54,6 +89,12 @@ def main():
     unit = Path(row["file"])
     files = [f"rtl/{name}" for name in (ROOT / "rtl/sqm.f").read_text().split()]
     params = " ".join(f"-G {param}" for param in args.param)
+    if args.miter:
+        result = miter_proof(args, row, work, files, params)
+        (work / "sby.log").write_text(result.stdout + result.stderr)
+        verdict = "PASS" if result.returncode == 0 and "DONE (PASS" in result.stdout else "FAIL"
+        print(f"{verdict}: {args.id} {row['file']} miter proof, see {work}/sby.log")
+        raise SystemExit(verdict != "PASS")
     match = ""
     if args.nomatch:
         lines = "".join(f"gold-nomatch {name}\ngate-nomatch {name}\n" for name in args.nomatch)

@@ -116,6 +116,18 @@ The proof reads the changed unit alone at the given parameters with `read_slang`
 `--nomatch` for a register whose encoding the mutant changes, so that eqy proves it inside its
 partition by induction rather than matching it by name.
 
+Where eqy cannot prove a survivor, because its partitions cut a loop whose invariant the proof
+needs, the row's proof can name a miter instead:
+
+```
+scripts/mutants/equivalence.py m043 --miter formal/mutants/sqm_loss_calib_divider_miter.sv --depth 4
+```
+
+The script renames the mutated unit to `<unit>_gate`, and SymbiYosys proves the miter by
+k-induction (`--engine`, `smtbmc yices` by default). The miter instantiates the unit and its gate
+copy, resets both in its first cycle, and asserts equal outputs and the invariant that makes the
+induction close, so a wrong invariant fails the proof instead of weakening it.
+
 A waived survivor is reported by `make mutants` but does not fail it. At most two survivors may be
 waived, and the run fails when more are. An open survivor still fails the run, because it has
 neither a test nor a proof yet. Both stand in `doc/known_issues.rst` with their reason.
