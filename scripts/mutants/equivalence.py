@@ -63,6 +63,14 @@ def miter_proof(args, row, work, files, params):
     return subprocess.run(command, capture_output=True, text=True)
 
 
+# Elaborate the unit as eqy reads it and write its netlist without source locations
+def netlist(files, top, params, output):
+    script = (f"read_slang -DSYNTHESIS {' '.join(map(str, files))} --top {top} {params}; "
+              f"prep -top {top}; memory_map; attrmap -remove src; attrmap -modattr -remove src; "
+              f"write_rtlil {output}")
+    return subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Prove a mutant equivalent to the unit it changes")
     parser.add_argument("id")
@@ -75,6 +83,8 @@ def main():
     parser.add_argument("--miter", help="SystemVerilog miter of the unit and <unit>_gate, "
                         "proved with SymbiYosys instead of eqy")
     parser.add_argument("--engine", default="smtbmc yices", help="SymbiYosys engine of a miter proof")
+    parser.add_argument("--structural", action="store_true",
+                        help="pass when the unit and its mutant elaborate to the same netlist")
     parser.add_argument("--build", default=str(ROOT / "build/mutants/equivalence"))
     args = parser.parse_args()
 
@@ -94,6 +104,15 @@ def main():
         (work / "sby.log").write_text(result.stdout + result.stderr)
         verdict = "PASS" if result.returncode == 0 and "DONE (PASS" in result.stdout else "FAIL"
         print(f"{verdict}: {args.id} {row['file']} miter proof, see {work}/sby.log")
+        raise SystemExit(verdict != "PASS")
+    if args.structural:
+        results = [netlist([tree / file for file in files], unit.stem, params, work / f"{side}.il")
+                   for side, tree in (("gold", ROOT), ("gate", work / "gate"))]
+        (work / "netlist.log").write_text("".join(r.stdout + r.stderr for r in results))
+        same = (all(r.returncode == 0 for r in results)
+                and (work / "gold.il").read_text() == (work / "gate.il").read_text())
+        verdict = "PASS" if same else "FAIL"
+        print(f"{verdict}: {args.id} {row['file']} netlist identity, see {work}/netlist.log")
         raise SystemExit(verdict != "PASS")
     match = ""
     if args.nomatch:

@@ -128,6 +128,11 @@ k-induction (`--engine`, `smtbmc yices` by default). The miter instantiates the 
 copy, resets both in its first cycle, and asserts equal outputs and the invariant that makes the
 induction close, so a wrong invariant fails the proof instead of weakening it.
 
+A mutant that changes only dead logic can leave the netlist untouched. `--structural` reads the
+unit and its mutant as eqy does (`read_slang`, `prep` and `memory_map`), removes the source
+locations and passes only when the two netlists are identical, which proves them equivalent without
+a solver. It is meant for a unit whose partitions are too large for eqy's strategies to finish on.
+
 A waived survivor is reported by `make mutants` but does not fail it. At most two survivors may be
 waived, and the run fails when more are. An open survivor still fails the run, because it has
 neither a test nor a proof yet. Both stand in `doc/known_issues.rst` with their reason.
