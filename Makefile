@@ -101,9 +101,11 @@ test: check-filelist check-unit-tests
 	scripts/run_tests.sh $(BUILD_DIR)/test $(foreach unit,$(UNIT_TESTS),"$(unit)=$(TEST_$(unit))") \
 	  "regression=$(REGRESSION)"
 
-# Acceptance runs of the exact schedule, 20 seeds of 200,000 packets (outside CI)
+# Acceptance runs of the exact schedule, 20 seeds of 200,000 packets, and the
+# mixed parameter ends (outside CI)
 long: check-filelist
-	BUILD_DIR=$(BUILD_DIR)/long RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/long.txt
+	BUILD_DIR=$(BUILD_DIR)/long RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/long.txt \
+	  dv/tests/cases/params.txt
 
 # Loss-ratio grid at two-to-one overload, 2 and 4 delay classes (outside CI)
 .PHONY: loss

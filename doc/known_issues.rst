@@ -102,7 +102,7 @@ Verification
   (``cp_search_clear_race``, which the calendar unit test does reach). They
   are listed in ``dv/coverage/known_shortfalls.txt``, which the target
   reports but does not fail on.
-* Four mutants survive with neither a killing test nor a proof. They are
+* Two mutants survive with neither a killing test nor a proof. They are
   listed with their reasons in ``dv/mutants/known_survivors.txt``, which
   ``make mutants`` reports without failing:
 
@@ -112,13 +112,13 @@ Verification
   * m005 ties the first-item test of the window's queue check to true. A
     killing test needs an insert behind the bucket being listed but before
     the first queued bucket.
-  * m018 changes the initial value of the window's remaining-entry count,
-    which is written before every read. Its eqy proof was stopped after 15
-    minutes without a verdict.
-  * m043 shifts ones instead of zeros into the divider's ratio register, which
-    the multiply never reads before the next load. The eqy proof fails on the
-    product partition, which needs an invariant between the step count and
-    the ratio bits.
+
+  m018 and m043 are now listed as equivalent. m018 is proved by netlist
+  identity, because eqy's sat strategy timed out on a partition that is the
+  same logic on both sides. m043 is proved by a SymbiYosys miter with a
+  checked invariant, because eqy's partitions cut the loop that the
+  invariant describes. Both proofs were run alone, and ``make mutants`` has
+  not been run since.
 * The CI time on two cores has not been measured. The 8-core run used 135
   minutes of user CPU time, so two idle cores need at least about 70 minutes.
 * The conservation proof is bounded at 34 cycles, which reaches only the

@@ -43,7 +43,7 @@ Switches*.
   self-calibrating loss weight from per-class load meters and a sequential
   divider.
 * APB4 registers, per-class counters and a flow table. The C header is
-  `sw/sqm_regs.h`.
+  `sw/sqm_regs.h`, and the `register_header` test reads it through DPI-C.
 
 The ports, the slot order and the registers are specified in
 `doc/interface.rst`. The unit split and the tables are in
@@ -60,7 +60,7 @@ The ports, the slot order and the registers are specified in
 | `make formal` | SymbiYosys proofs of the calendar search and of conservation, one target per proof (`make formal-calendar`) |
 | `make coverage` | line, branch and cover-point report from the data that `make test` left, which it runs first if a source is newer |
 | `make mutants` | runs each deliberate one-line fault of `dv/mutants/mutants.tsv` on a copy against the test that its row names |
-| `make long` | the acceptance runs of the exact schedule, 20 seeds with resets under traffic and 10 more without (outside CI) |
+| `make long` | the acceptance runs of the exact schedule, 20 seeds with resets under traffic and 10 more without, and the runs of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds, which put the flow and cell counts at opposite ends (outside CI) |
 | `make loss` | the loss-ratio grid at two-to-one overload, 2 and 4 delay classes (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of the default build with the OpenROAD flow (outside CI) |
 
@@ -111,7 +111,7 @@ machine, on the RTL of this repository unless the line says otherwise.
 | Calendar search returns the earliest set bucket in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 cycles | `make formal` |
 | Line and branch coverage of the RTL | 99.2 % of lines, 98.8 % of branches, 36 of 38 cover points | `make coverage` |
-| Mutants (deliberate one-line faults on copies) | 30 rows: 24 killed, 2 proved equivalent by eqy (m012, m036), 4 open and listed (m002, m005, m018, m043). m045 replaced m031, which did not build, and was run on its own | `make mutants` |
+| Mutants (deliberate one-line faults on copies) | 30 rows: 24 killed, 2 proved equivalent by eqy (m012, m036), 4 open and listed (m002, m005, m018, m043). m045 replaced m031, which did not build, and was run on its own. Since that run, m018 has been proved equivalent by netlist identity and m043 by a miter proof, each run alone with `scripts/mutants/equivalence.py` | `make mutants` |
 | Exact schedule at the default build: 20 seeds of 150,000 to 200,000 packets, inverse weights from 1/256 to above 100,000, random MAC stalls, 10 seeds with three resets under traffic | 20 of 20 pass, 0 mismatches, on the RTL of an earlier release | `make long` |
 
 The `make long` list now runs every acceptance seed with 200,000 packets after
