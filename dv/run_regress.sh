@@ -26,6 +26,7 @@ tb_files=(
   dv/tb/sqm_mac_bfm.sv
   dv/tb/sqm_bufmgr_bfm.sv
   dv/tb/sqm_scoreboard.sv
+  dv/tb/sqm_regs_dpi.c
 )
 build_flags=(--binary --timing --assert -Wall -Wno-fatal -O3 --output-split-cfuncs 2000
   --timescale 1ps/1ps --x-assign unique --x-initial unique)

@@ -34,7 +34,7 @@ done
 # The files that only steer this report do not count as sources.
 lists_done=$build_dir/coverage/lists.txt
 if [ -f "$lists_done" ] && [ "$(cat "$lists_done")" = "$(printf '%s\n' "${lists[@]}")" ] &&
-  [ -z "$(find rtl dv -type f -newer "$lists_done" ! -path dv/coverage/exclusions.txt ! -path dv/coverage/cover_points.md \
+  [ -z "$(find rtl dv sw -type f -newer "$lists_done" ! -path dv/coverage/exclusions.txt ! -path dv/coverage/cover_points.md \
     ! -path dv/coverage/known_shortfalls.txt ! -name README.md -print -quit)" ]; then
   echo "== reuse the coverage of the regression in $build_dir"
 else

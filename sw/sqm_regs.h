@@ -27,6 +27,29 @@
 #define SQM_DISCARD_UNKNOWN_ADDR       0x00300u
 #define SQM_FLOW_ADDR(f)               (0x10000u + 4u * (unsigned)(f))
 
+/* Access types */
+#define SQM_ACCESS_RO                  0u
+#define SQM_ACCESS_RW                  1u
+#define SQM_ACCESS_RO_W1C              2u
+
+#define SQM_ID_ACCESS                  SQM_ACCESS_RO
+#define SQM_CTRL_ACCESS                SQM_ACCESS_RW
+#define SQM_STATUS_ACCESS              SQM_ACCESS_RO_W1C
+#define SQM_PARAMS_ACCESS              SQM_ACCESS_RO
+#define SQM_THRESHOLD_ACCESS           SQM_ACCESS_RW
+#define SQM_TARGET_RATIO_ACCESS        SQM_ACCESS_RW
+#define SQM_CYCLE_ACCESS               SQM_ACCESS_RW
+#define SQM_OCCUPANCY_ACCESS           SQM_ACCESS_RO
+#define SQM_HIGH_CELLS_ACCESS          SQM_ACCESS_RO
+#define SQM_DISCARD_COUNT_ACCESS       SQM_ACCESS_RO
+#define SQM_LOSS_WEIGHT_ACCESS         SQM_ACCESS_RO
+#define SQM_METER_ACCESS               SQM_ACCESS_RO
+#define SQM_DEFICIT_ACCESS             SQM_ACCESS_RO
+#define SQM_DELAY_BOUND_ACCESS         SQM_ACCESS_RW
+#define SQM_BUCKET_SHIFT_ACCESS        SQM_ACCESS_RW
+#define SQM_COUNTER_ACCESS             SQM_ACCESS_RO
+#define SQM_FLOW_ACCESS                SQM_ACCESS_RW
+
 /* Reset values; NUM_CELLS sets the threshold reset */
 #define SQM_ID_VALUE                   0x53514D01u
 #define SQM_CTRL_RESET                 0x00000000u
@@ -65,6 +88,14 @@
 #define SQM_PARAMS_LOG2_BUCKETS_SHIFT  24u
 #define SQM_PARAMS_LOG2_BUCKETS_MASK   0x1F000000u
 
+/* PARAMS of a build, which is also its reset value */
+#define SQM_PARAMS_VALUE(log2_flows, log2_cells, delay_classes, log2_buckets)           \
+  ((((unsigned)(log2_flows) << SQM_PARAMS_LOG2_FLOWS_SHIFT) & SQM_PARAMS_LOG2_FLOWS_MASK) | \
+   (((unsigned)(log2_cells) << SQM_PARAMS_LOG2_CELLS_SHIFT) & SQM_PARAMS_LOG2_CELLS_MASK) | \
+   (((unsigned)(delay_classes) << SQM_PARAMS_DELAY_CLASSES_SHIFT) &                      \
+    SQM_PARAMS_DELAY_CLASSES_MASK) |                                                     \
+   (((unsigned)(log2_buckets) << SQM_PARAMS_LOG2_BUCKETS_SHIFT) & SQM_PARAMS_LOG2_BUCKETS_MASK))
+
 /* THRESHOLD, in cells */
 #define SQM_THRESHOLD_SHIFT            0u
 #define SQM_THRESHOLD_MASK             0x0000FFFFu
@@ -73,6 +104,9 @@
 #define SQM_TARGET_RATIO_SHIFT         0u
 #define SQM_TARGET_RATIO_MASK          0x0000FFFFu
 #define SQM_TARGET_RATIO_FRAC_BITS     8u
+
+/* CYCLE */
+#define SQM_CYCLE_MASK                 0xFFFFFFFFu
 
 /* DISCARD_COUNT (signed) and LOSS_WEIGHT, 16 fraction bits */
 #define SQM_DISCARD_COUNT_FRAC_BITS    16u

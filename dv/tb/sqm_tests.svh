@@ -927,6 +927,8 @@ initial begin
     "flow_table_load": test_flow_table_load();
     "flow_table_first_cycle": test_flow_table_first_cycle();
     "loss_ratio": test_loss_ratio();
+    "register_header": test_register_header();
+    "reset_first_cycle": test_reset_first_cycle();
     default: run_sched_test(name);
   endcase
 end

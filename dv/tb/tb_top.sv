@@ -201,5 +201,7 @@ module tb_top
   `include "sqm_tests_flowtable.svh"
   `include "sqm_tests_loss.svh"
   `include "sqm_tests_sched.svh"
+  `include "sqm_tests_header.svh"
+  `include "sqm_tests_reset.svh"
 
 endmodule

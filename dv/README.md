@@ -62,7 +62,7 @@ on a machine shared with other jobs, so a whole seed has not been timed yet.
 You run them apart from the regression, with `make long` or:
 
 ```
-BUILD_DIR=build/verif/long RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/long.txt
+BUILD_DIR=build/verif/long RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/long.txt dv/tests/cases/params.txt
 ```
 
 The loss-ratio grid of `dv/tests/cases/loss_grid.txt` runs every target
@@ -73,7 +73,8 @@ limit the parallel runs.
 
 Two more configurations put `NUM_FLOWS` and `NUM_CELLS` at opposite ends, so
 that the sweep length follows the other parameter. Their runs are in
-`dv/tests/cases/params.txt`.
+`dv/tests/cases/params.txt`, which `make long` runs together with the
+acceptance list.
 
 ## Plusargs
 
@@ -126,7 +127,19 @@ that the sweep length follows the other parameter. Their runs are in
 | `restart_arrival` | A lone packet of flow A and then a packet of flow B at gaps of 0 to 11 cycles, so that B's admission meets the departure that empties the class, falls one slot before it, or after it. |
 | `empty_class_discard` | The buffer is filled to the full mark with two classes, then one packet is sent into an empty class, so that a full discard falls due in its admission slot. |
 | `pushout_restart` | Flow A alone in class 0 with the buffer at the mark, then one cell over the mark and flow B's first packet at gaps of 0 to 5 cycles before or after it, so that a pushout empties the class just before B arrives or finds B not yet visible. |
+| `register_header` | Reads every register at the address that `sw/sqm_regs.h` gives, during the sweep, and checks its reset value. A write and a read back then check each access type of the header: read-only registers refuse the write and set `ERROR`, read-write registers take a write of every bit of the header's field masks and read it back, and `STATUS.ERROR` clears on a write of one. After the sweep, flow entries read as the header's reset value, and three entries are written through its field macros, read back, decoded and given traffic. The testbench's own addresses and the model's discard reasons are compared with the header too. |
+| `reset_first_cycle` | Resets under traffic with the outputs stalled at random, eight by default (`+resets=N`). Each reset is followed by an access whose setup phase is cycle 0: a `CTRL` write or a `THRESHOLD` read, each with a descriptor held valid from cycle 0, or a flow-table write or read. A register access must complete in cycle 1, a flow-table access in cycle `INIT_CYCLES + 3`, and the descriptor must transfer in cycle `INIT_CYCLES`. |
 | `lone_flow_pushout` | One flow of 64-byte packets fills the buffer above the mark, then the MAC takes 148.8 Mpps with stalls of 1 to 8 cycles, so that pushouts fall between departures of the flow. It prints removals per slot and how many pushouts fell between two departures in consecutive slots. |
+
+## Register header
+
+`dv/tb/sqm_regs_dpi.c` includes `sw/sqm_regs.h` and gives the testbench the
+header's addresses, access types, reset values, field masks, flow-entry macros
+and discard reasons through DPI-C. `dv/run_regress.sh` compiles it into every
+build of the testbench, so the regression, coverage, mutant, `make long` and
+`make loss` builds all carry it. The `register_header` test reads the block
+through it, and a change to the header that the RTL does not follow fails that
+test.
 
 ## Checks
 
