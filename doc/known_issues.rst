@@ -119,6 +119,10 @@ Verification
   checked invariant, because eqy's partitions cut the loop that the
   invariant describes. Both proofs were run alone, and ``make mutants`` has
   not been run since.
+* ``reset_first_cycle`` starts the APB setup phase in cycle 0, so the
+  access phase begins in cycle 1. No test raises ``i_psel`` while
+  ``i_rst_n`` is low, which an access phase in cycle 0 would need, because
+  the specification does not say whether a setup phase may fall in reset.
 * The CI time on two cores has not been measured. The 8-core run used 135
   minutes of user CPU time, so two idle cores need at least about 70 minutes.
 * The conservation proof is bounded at 34 cycles, which reaches only the
