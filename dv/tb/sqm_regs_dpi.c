@@ -50,7 +50,7 @@ int sqm_header_register_count(void) {
   return GLOBAL_REGISTERS + CLASS_REGISTERS * 2 * (int)build_delay_classes;
 }
 
-/* Describe register number index; global registers first, then each class */
+/* Describe one register, the global ones first and then each class in turn */
 static struct header_register describe(int index) {
   struct header_register entry;
   unsigned class_id;
@@ -200,10 +200,6 @@ int sqm_header_reason(int index) {
                                      SQM_REASON_BAD_LENGTH};
   return (index >= 0 && index < 5) ? (int)reasons[index] : -1;
 }
-
-/* Fixed-point scales */
-int sqm_header_loss_weight_frac_bits(void) { return (int)SQM_LOSS_WEIGHT_FRAC_BITS; }
-int sqm_header_flow_weight_frac_bits(void) { return (int)SQM_FLOW_WEIGHT_FRAC_BITS; }
 
 #ifdef __cplusplus
 }

@@ -108,6 +108,8 @@ machine, on the RTL of this repository unless the line says otherwise.
 | Removals per slot, one flow of 64-byte packets above the full mark, MAC at 148.8 Mpps with short stalls | 1.0000, with 2,029 (default) and 2,001 (minimum) pushouts between two departures in 10,000 slots | `make test` (`lone_flow_pushout`) |
 | Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | broken, the worst pair 1.33 times the bound at the default size and 1.45 at the minimum (known issue) | `make test` (`fairness`) |
 | Flow-table reads and rewrites every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles, 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
+| Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types, flow entries written through its field macros | 84 registers (default) and 48 (minimum), every value and access type as the header gives, run alone on both builds | `register_header`, run alone with `dv/run_regress.sh` |
+| Completion of an access whose setup phase is cycle 0 after a reset under traffic, 8 resets per run, both builds | register read or write in cycle 1, flow-table read or write in cycle `INIT_CYCLES` + 3, a descriptor valid from cycle 0 transferred in cycle `INIT_CYCLES`, run alone on both builds | `reset_first_cycle`, run alone with `dv/run_regress.sh` |
 | Calendar search returns the earliest set bucket in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 cycles | `make formal` |
 | Line and branch coverage of the RTL | 99.2 % of lines, 98.8 % of branches, 36 of 38 cover points | `make coverage` |
