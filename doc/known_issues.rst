@@ -113,17 +113,10 @@ Verification
   * m005 ties the first-item test of the window's queue check to true. A
     killing test needs an insert behind the bucket being listed but before
     the first queued bucket.
-  * m018 changes the initial value of the window's remaining-entry count,
-    which is written before every read. Its eqy proof was stopped after 15
-    minutes without a verdict.
-  * m043 shifts ones instead of zeros into the divider's ratio register, which
-    the multiply never reads before the next load. The eqy proof fails on the
-    product partition, which needs an invariant between the step count and
-    the ratio bits.
-  * m046 changes the reason of a transmit entry, which ``sqm_top`` drops
-    because the transmit stream has no reason field. The eqy script proves a
-    mutant inside its own unit, where the field is an output, so a proof
-    needs the top level.
+* ``reset_first_cycle`` starts the APB setup phase in cycle 0, so the
+  access phase begins in cycle 1. No test raises ``i_psel`` while
+  ``i_rst_n`` is low, which an access phase in cycle 0 would need, because
+  the specification does not say whether a setup phase may fall in reset.
 * The CI time on two cores has not been measured. The 8-core run used 135
   minutes of user CPU time, so two idle cores need at least about 70 minutes.
 * The conservation proof is bounded at 34 cycles, which reaches only the

@@ -939,6 +939,8 @@ initial begin
     "waiting_class_change": test_waiting(WAIT_CLASS);
     "waiting_disable": test_waiting(WAIT_DISABLE);
     "loss_ratio": test_loss_ratio();
+    "register_header": test_register_header();
+    "reset_first_cycle": test_reset_first_cycle();
     default: run_sched_test(name);
   endcase
 end

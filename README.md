@@ -44,7 +44,7 @@ Switches*.
   self-calibrating loss weight from per-class load meters and a sequential
   divider.
 * APB4 registers, per-class counters and a flow table. The C header is
-  `sw/sqm_regs.h`.
+  `sw/sqm_regs.h`, and the `register_header` test reads it through DPI-C.
 
 The ports, the slot order and the registers are specified in
 `doc/interface.rst`. The unit split and the tables are in
@@ -61,7 +61,7 @@ The ports, the slot order and the registers are specified in
 | `make formal` | SymbiYosys proofs of the calendar search and of conservation, one target per proof (`make formal-calendar`) |
 | `make coverage` | line, branch and cover-point report from the data that `make test` left, which it runs first if a source is newer |
 | `make mutants` | runs each deliberate one-line fault of `dv/mutants/mutants.tsv` on a copy against the test that its row names |
-| `make long` | the acceptance runs of the exact schedule, 20 seeds with resets under traffic and 10 more without (outside CI) |
+| `make long` | the acceptance runs of the exact schedule, 20 seeds with resets under traffic and 10 more without, and the runs of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds, which put the flow and cell counts at opposite ends (outside CI) |
 | `make loss` | the loss-ratio grid at two-to-one overload, 2 and 4 delay classes (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of the default build with the OpenROAD flow (outside CI) |
 
@@ -113,6 +113,8 @@ machine, on the RTL of this repository unless the line says otherwise.
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 cycles | `make formal` |
 | Line and branch coverage of the RTL | 99.2 % of lines, 98.8 % of branches, 36 of 38 cover points | `make coverage` |
 | Mutants (deliberate one-line faults on copies) | 30 rows: 23 killed, 2 proved equivalent by eqy (m012, m036), 5 open and listed (m002, m005, m018, m043, m046). m045 replaced m031, which did not build. m046 and m047 replaced m015 and m030, whose calendar lines two lists per bucket rewrote, and were run on their own. The other rows and the proof of m036 have not been run again on the RTL with two lists per bucket | `make mutants` |
+| Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types, flow entries written through its field macros | 84 registers (default) and 48 (minimum), every value and access type as the header gives, run alone on both builds | `register_header`, run alone with `dv/run_regress.sh` |
+| Completion of an access whose setup phase is cycle 0 after a reset under traffic, 8 resets per run, both builds | register read or write in cycle 1, flow-table read or write in cycle `INIT_CYCLES` + 3, a descriptor valid from cycle 0 transferred in cycle `INIT_CYCLES`, run alone on both builds | `reset_first_cycle`, run alone with `dv/run_regress.sh` |
 | Exact schedule at the default build: 20 seeds of 150,000 to 200,000 packets, inverse weights from 1/256 to above 100,000, random MAC stalls, 10 seeds with three resets under traffic | 20 of 20 pass, 0 mismatches, on the RTL of an earlier release | `make long` |
 
 The `make long` list now runs every acceptance seed with 200,000 packets after

@@ -62,7 +62,7 @@ on a machine shared with other jobs, so a whole seed has not been timed yet.
 You run them apart from the regression, with `make long` or:
 
 ```
-BUILD_DIR=build/verif/long RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/long.txt
+BUILD_DIR=build/verif/long RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/long.txt dv/tests/cases/params.txt
 ```
 
 The loss-ratio grid of `dv/tests/cases/loss_grid.txt` runs every target
@@ -73,7 +73,8 @@ limit the parallel runs.
 
 Two more configurations put `NUM_FLOWS` and `NUM_CELLS` at opposite ends, so
 that the sweep length follows the other parameter. Their runs are in
-`dv/tests/cases/params.txt`.
+`dv/tests/cases/params.txt`, which `make long` runs together with the
+acceptance list.
 
 ## Plusargs
 
@@ -127,6 +128,8 @@ that the sweep length follows the other parameter. Their runs are in
 | `empty_class_discard` | The buffer is filled to the full mark with two classes, then one packet is sent into an empty class, so that a full discard falls due in its admission slot. |
 | `pushout_restart` | Flow A alone in class 0 with the buffer at the mark, then one cell over the mark and flow B's first packet at gaps of 0 to 5 cycles before or after it, so that a pushout empties the class just before B arrives or finds B not yet visible. |
 | `bucket_halves` | Twelve flows fill the head window from bucket 0 of class 0, then eight flows go to each half of bucket 1, alternating and upper first, with falling finish times in the upper half. The class-0 departures must be bucket 0, the lower half and the upper half, each in arrival order. |
+| `register_header` | Reads every register at the address that `sw/sqm_regs.h` gives, during the sweep, and checks its reset value. A write and a read back then check each access type of the header: read-only registers refuse the write and set `ERROR`, read-write registers take a write of every bit of the header's field masks and read it back, and `STATUS.ERROR` clears on a write of one. After the sweep, flow entries read as the header's reset value, and three entries are written through its field macros, read back, decoded and given traffic. The testbench's own addresses and the model's discard reasons are compared with the header too. |
+| `reset_first_cycle` | Resets under traffic with the outputs stalled at random, eight by default (`+resets=N`). Each reset is followed by an access whose setup phase is cycle 0: a `CTRL` write or a `THRESHOLD` read, each with a descriptor held valid from cycle 0, or a flow-table write or read. A register access must complete in cycle 1, a flow-table access in cycle `INIT_CYCLES + 3`, and the descriptor must transfer in cycle `INIT_CYCLES`. |
 | `lone_flow_pushout` | One flow of 64-byte packets fills the buffer above the mark, then the MAC takes 148.8 Mpps with stalls of 1 to 8 cycles, so that pushouts fall between departures of the flow. It prints removals per slot and how many pushouts fell between two departures in consecutive slots. |
 | `halves_drain` | Class 0 at buckets of 256 bytes holds more flows in bucket 0 than the head window's 8 entries, and behind them flows in both halves of bucket 1, each upper-half flow inserted before its lower-half partner. Every flow sends four packets, so restamps spread over later buckets and halves. The MAC then drains the class, and the first packets of the lower half must all leave before any of the upper half. |
 | `halves_one_empty` | In 24 rounds, 0 to 12 flows in bucket 0, then 1 to 3 flows in the lower half and one flow in the upper half of bucket 1. The lower half empties by departures, or in the later rounds by restamps out of the bucket, and the upper-half flow must still leave. |
@@ -135,6 +138,16 @@ that the sweep length follows the other parameter. Their runs are in
 | `flow_table_load` | 64-byte packets at 400 % load fill the buffer behind a held MAC, which then runs at line rate. Every 1,000 cycles a flow-table read or write is made, and the writes alternate enabled flows between their weight and half of it. Every access must complete within the bound of section Handshakes, and the test prints the waits and the enqueue rate, which must stay at one per slot. |
 | `flow_table_first_cycle` | A flow-table write and then a read with their access phase in the first cycle after the sweep, each with an enqueue transfer in that cycle. Then a reset is released so that a `CTRL` write has its access phase in cycle 0, with a descriptor offered from cycle 1 that must transfer in cycle `INIT_CYCLES` and a flow-table read that must complete in cycle `INIT_CYCLES + 3`. |
 | `waiting_weight_change`, `waiting_class_change`, `waiting_disable` | With the buffer exactly full behind a held MAC and buffer manager, a descriptor of the flow waits for more than eight slots when its weight, class or enable is written. The class change and the disable must be refused with `PSLVERR` and `ERROR`, the weight change accepted. Then six rounds place the write's completion in cycle w = S(j) + 1 and the flow's transfer in cycle w - 5 to w. Transfers up to w - 3 keep the old entry and make a class change or disable refused, and later ones take the new entry (a class change, a discard as `DISABLED_FLOW`, or the new weight, which orders the flow behind a rival flow). |
+
+## Register header
+
+`dv/tb/sqm_regs_dpi.c` includes `sw/sqm_regs.h` and gives the testbench the
+header's addresses, access types, reset values, field masks, flow-entry macros
+and discard reasons through DPI-C. `dv/run_regress.sh` compiles it into every
+build of the testbench, so the regression, coverage, mutant, `make long` and
+`make loss` builds all carry it. The `register_header` test reads the block
+through it, and a change to the header that the RTL does not follow fails that
+test.
 
 ## Checks
 
