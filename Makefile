@@ -27,8 +27,9 @@ VERIBLE_FORMAT := verible-verilog-format --flagfile=.verible-format
 FORMAT_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 
 # Unit tests, one command each
-UNIT_TESTS := calendar loss_calib conservation
+UNIT_TESTS := calendar departure loss_calib conservation
 TEST_calendar := dv/unit/calendar/run.sh
+TEST_departure := dv/unit/departure/run.sh
 TEST_loss_calib := make -C dv/unit/loss_calib test
 TEST_conservation := formal/conservation/run_sim.sh
 

@@ -51,8 +51,10 @@ the case has no test yet.
        insert directly.
      - ``many_flows_bucket``, ``one_flow_per_bucket``, the regression's window
        cover points (insert before the frontier end, append behind a held tail,
-       window overflow) in ``make coverage``, and the assertion that every
-       class holding packets has its head in the window.
+       window overflow) in ``make coverage``, the assertion that every
+       class holding packets has its head in the window, and the departure
+       unit cases ``frontier_full``, ``frontier_tail``, ``frontier_flight``
+       and ``frontier_empty``.
    * - R4
      - The calendar search always returned the first set bucket of the zone,
        which the window already held, so one flow per bucket fell to about
@@ -61,8 +63,9 @@ the case has no test yet.
      - The search starts from a position masked at all three summary levels,
        and the walker searches from the bucket after its last entry.
      - Calendar unit test (every start-position case, both zones),
-       ``formal/calendar`` (unbounded), and ``one_flow_per_bucket`` (one
-       removal per slot measured).
+       ``formal/calendar`` (unbounded), ``one_flow_per_bucket`` (one
+       removal per slot measured), and the departure unit case
+       ``masked_search``.
    * - R5
      - Restamping from a monotonic V = max(V, F) lost service inside a bucket,
        and rounding each step to a whole virtual byte drifted by about 0.74
@@ -89,8 +92,9 @@ the case has no test yet.
      - Links and bucket pointers are tables of their own, and every table
        serves at most two reads and two writes per slot (see the
        microarchitecture notes).
-     - Port-use assertions on the tables in ``sqm_departure``, and the
-       ``all_classes`` runs at 400 % load of 64-byte packets.
+     - Port-use assertions on the tables in ``sqm_departure``, the
+       ``all_classes`` runs at 400 % load of 64-byte packets, and the
+       departure unit case ``restamp_insert``.
    * - R8
      - EDD compared due times pairwise modulo 2^32. Three heads spread around
        the circle beat each other in a cycle and no class won.
@@ -98,7 +102,8 @@ the case has no test yet.
      - The key is (due - now) as a signed number clamped to -2^30 .. 2^30 - 1,
        delay bounds stay below 2^30, and ties go to the lowest class.
      - ``due_wrap`` (CYCLE written near 2^32 between arrivals, bounds near
-       2^30) and the EDD clamp cover points in ``make coverage``.
+       2^30), the EDD clamp cover points in ``make coverage``, and the
+       departure unit cases ``edd_wrap``, ``edd_clamp`` and ``edd_overdue``.
    * - R9
      - "A full discard stays due" and "a full discard is due while occupancy
        is above the mark" gave different traces, and the slot that chose the
@@ -190,8 +195,8 @@ the case has no test yet.
        added, and the packet after it with its product, so a removal places
        the restamp by bucket compares alone.
      - ``lone_flow_rate`` and ``one_flow_per_bucket`` (one removal per slot),
-       and ``lone_flow_pushout``, where pushouts take the lone flow's head
-       between departures.
+       ``lone_flow_pushout``, where pushouts take the lone flow's head
+       between departures, and the departure unit case ``lone_flow``.
    * - R19
      - A new flow stamped while its class restarts in the same slot took V
        from the removed head instead of zero, and a full discard in the slot

@@ -89,7 +89,11 @@ Verification
   figures were measured on the RTL before the admission, loss-calibration and
   departure units were rebuilt. They have not been run again on the grid's
   full length.
-* ``sqm_departure`` has no unit testbench.
+* The departure unit testbench keeps every finish time in the lower half of
+  its bucket, so the order of the two halves is not tested there. It plays the
+  admission unit, so it never sends an invalid descriptor, a threshold pushout
+  or a candidate that waits for room, and it runs one build of 8 classes with
+  1,024 buckets per zone and one of 4 classes with 4,096.
 * ``cp_product_refresh`` no longer sees a product being replaced, because
   products travel with the descriptors. It counts a weight write that reaches
   a held entry whose next packet already has its product, which the
@@ -109,9 +113,10 @@ Verification
   * m002 ties off the restart of a head window. A killing test needs a
     restart while the window still holds entries or takes an insert in the
     same slot.
-  * m005 ties the first-item test of the window's queue check to true. A
-    killing test needs an insert behind the bucket being listed but before
-    the first queued bucket.
+  * m005 ties the first-item test of the window's queue check to true. The
+    departure unit test kills it (``frontier_flight``, ``restamp_insert``,
+    ``zone_flip`` and ``random`` stop on the window's order assertion), but
+    the mutant table still runs it against the quick list only.
   * m018 changes the initial value of the window's remaining-entry count,
     which is written before every read. Its eqy proof was stopped after 15
     minutes without a verdict.

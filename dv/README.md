@@ -214,6 +214,58 @@ reported as `unreachable` and its ratio does not fail the run. The other three
 checks apply at every point. Each run prints one `LOSS` line with the
 results before its verdict.
 
+## Unit tests
+
+`make test` also runs the unit testbenches that the `Makefile` lists in
+`UNIT_TESTS`. Each one prints its progress and ends with `N passed, N failed`.
+
+| Unit | Command | Runs |
+|---|---|---|
+| departure | `dv/unit/departure/run.sh` | `dv/tests/cases/departure_unit.txt` |
+
+The departure testbench (`dv/unit/departure/tb_departure.sv`) connects
+`sqm_departure` to the real `sqm_queue_mem`, `sqm_calendar` and
+`sqm_virtual_time` as `sqm_top` does. It plays the admission unit itself: it
+presents one candidate per slot with its class, due time and product, asks
+for pushouts of a chosen class, stalls the transmit stream and writes the
+cycle counter. Its own model (`departure_model_pkg.sv`), written from the
+Finish times, Visible flows, Calendar order and Earliest due date sections of
+`doc/interface.rst`, steps every slot. In every slot the testbench compares the
+visible heads, the transmit credit and the departure decision with the model,
+and it compares every transmit and pushout with the packet the model removed.
+Every inverse weight is a multiple of a sixteenth of the bucket width and every
+length but one group of `class_restart` a multiple of 16 bytes, so finish times
+stay in the lower half of their buckets and the half order never decides a
+choice. Each case prints how often the model had to use the half order, and
+it fails when that count is not 0.
+
+A line of the list gives the classes, the buckets per zone, the case and the
+seed. The script builds each configuration once and runs one simulation per
+line (`build/departure/unit/8x1024/sim +case=lone_flow +seed=1`). A failing
+line that `dv/tests/cases/known_failures.txt` lists as `departure-8x1024
+lone_flow 1 reason` prints `KNOWN-FAIL` and does not fail the run.
+
+| Case | What it does |
+|---|---|
+| `frontier_full` | Twelve flows in one class behind a held MAC, then a new flow placed before each of the first ten, so that the window's last entry falls out and the walker resumes. |
+| `frontier_tail` | New flows appended to a bucket whose last flow the window holds: in the middle of the window, as its only entry, as the last entry of a full window, behind three flows of one bucket, and while one flow leaves per slot. |
+| `frontier_flight` | 24 backlogged flows ten buckets apart leave one per slot while new flows land 40 to 100 buckets ahead, around the end of the window and the walker's fetches. |
+| `frontier_empty` | Inserts into an empty class, beside a busy class, at gaps of 0 to 7 slots behind a lone packet, and right after the class empties. |
+| `masked_search` | One flow per bucket in 40 buckets, three rounds, at one removal per slot. |
+| `lone_flow` | One flow of 64-byte packets at one removal per slot, queued, fed one packet per slot, and shared between departures and pushouts. |
+| `restamp_insert` | A removal with a restamp in every slot, with a new flow inserted in the same slot, first in another class, then in the same class. |
+| `edd_wrap` | Heads with due times across 2^32, and random traffic while the counter wraps. |
+| `edd_clamp` | Heads beyond both clamps and at 2^31, so that tied keys go to the lowest class. |
+| `edd_overdue` | Heads left waiting 2^30 + 5000 cycles, then more than 2^31, against a fresh head. |
+| `zone_other` | Pushouts move the virtual time to bucket 500, then two flows are stamped into the other zone while the current zone holds a flow. |
+| `zone_flip` | Random traffic with steps of 200 to 576 buckets, stalls and pushouts, so that the zone flips many times. |
+| `class_restart` | A class that ends in zone 1 restarts, a second flow arrives 0 to 5 slots behind a lone packet, and a flow refills within one bucket of the virtual time so that its previous finish is used. |
+| `random` | Random traffic over every class with random bucket shifts, due times, MAC stalls and pushouts. |
+
+A case that does not reach what it aims at (for example fewer inserts before
+the end of a full window than it asks for) fails, and a case that claims one
+removal per slot fails when the measured slots hold fewer.
+
 ## Reference model
 
 `dv/model/sqm_model_pkg.sv` holds the model. It derives every constant from
