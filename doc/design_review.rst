@@ -221,8 +221,9 @@ the case has no test yet.
      - Not built. The design keeps one list per bucket, so R13 stays open.
        Positions ordered by zone, bucket and half, a non-empty bit per half
        and a walker that goes from the lower to the upper list are the fix.
-     - No test yet. ``fairness_bucket_order`` shows the unfairness that the
-       fix must remove.
+     - ``fairness_bucket_order`` shows the unfairness that the fix must
+       remove. The departure unit case ``bucket_halves`` fills both halves of
+       one bucket behind a full window and fails on the current design.
    * - R21
      - Giving APB the admission lookup's port costs an enqueue slot per access
        under full load, and a class change accepted while a descriptor of the

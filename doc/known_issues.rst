@@ -33,7 +33,9 @@ Design
   bucket widths of unfairness where the requirement allows one (review R13).
   Two lists per bucket, chosen by the finish-time bit below the bucket index,
   are not built (review R20). ``fairness_bucket_order`` and ``fairness`` fail
-  for this reason and are listed in ``dv/tests/cases/known_failures.txt``.
+  for this reason, and so does the departure unit case ``bucket_halves``,
+  which checks the order of the two halves. They are listed in
+  ``dv/tests/cases/known_failures.txt``.
 * A descriptor that waits in the input queue does not count as a packet of
   its flow when a class change or disable is checked, and the check reads
   the flow state in the apply cycle of the slot before the write completes.
@@ -89,11 +91,10 @@ Verification
   figures were measured on the RTL before the admission, loss-calibration and
   departure units were rebuilt. They have not been run again on the grid's
   full length.
-* The departure unit testbench keeps every finish time in the lower half of
-  its bucket, so the order of the two halves is not tested there. It plays the
-  admission unit, so it never sends an invalid descriptor, a threshold pushout
-  or a candidate that waits for room, and it runs one build of 8 classes with
-  1,024 buckets per zone and one of 4 classes with 4,096.
+* The departure unit testbench plays the admission unit, so it never sends
+  an invalid descriptor, a threshold pushout or a candidate that waits for
+  room. It runs one build of 8 classes with 1,024 buckets per zone and one of
+  4 classes with 4,096.
 * ``cp_product_refresh`` no longer sees a product being replaced, because
   products travel with the descriptors. It counts a weight write that reaches
   a held entry whose next packet already has its product, which the

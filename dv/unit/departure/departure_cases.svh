@@ -467,6 +467,59 @@ task automatic case_class_restart();
   end_case();
 endtask
 
+// Both halves of a bucket, the upper half filled first
+task automatic case_bucket_halves();
+  int unsigned upper_length = (16 * 120 + 8) / WEIGHT_SCALE;
+  int unsigned lower_length = 16 * 120 / WEIGHT_SCALE;
+  start_case("bucket_halves");
+  allow_half = 1'b1;
+
+  $display("case %s: both halves of a bucket behind a full window", case_name);
+  block_credits();
+  for (int unsigned flow = 1; flow <= 10; flow ++) send(flow, 10 * flow);
+  send_length(11, upper_length);
+  send_length(12, upper_length);
+  send_length(13, lower_length);
+  send_length(14, lower_length);
+  wait_sent();
+  wait_slots(12);
+  drain();
+
+  $display("case %s: halves of one bucket in the window, one removal per slot", case_name);
+  block_credits();
+  send_length(11, upper_length);
+  send_length(13, lower_length);
+  send_length(12, upper_length);
+  send_length(14, lower_length);
+  wait_sent();
+  wait_slots(8);
+  measure_rate = 1'b1;
+  drain();
+  measure_rate = 1'b0;
+  expect_full_rate();
+
+  $display("case %s: random lengths of 64 to 207 bytes, so that flows share buckets and halves",
+           case_name);
+  for (int unsigned flow = 1; flow <= 24; flow ++) flow_class_cfg[flow] = flow % 2;
+  gen_first      = 1;
+  gen_count      = 24;
+  gen_min_steps  = 4;
+  gen_max_steps  = 12;
+  gen_due_span   = 500;
+  gen_percent    = 80;
+  gen_any_length = 1'b1;
+  mac_mode       = MAC_RANDOM;
+  mac_percent    = 35;
+  push_mode      = PUSH_RANDOM;
+  push_percent   = 40;
+  gen_mode       = GEN_RANDOM;
+  wait_slots(2500);
+  push_mode = PUSH_NONE;
+  drain();
+  expect_reach("choices that the half order decides", model.half_choices, 10);
+  end_case();
+endtask
+
 // Random traffic over every class with stalls and pushouts
 task automatic case_random();
   start_case("random");
@@ -543,6 +596,10 @@ task automatic run_cases(string name);
   end
   if (all || name == "class_restart") begin
     case_class_restart();
+    known = 1'b1;
+  end
+  if (all || name == "bucket_halves") begin
+    case_bucket_halves();
     known = 1'b1;
   end
   if (all || name == "random") begin

@@ -238,6 +238,8 @@ module tb_departure
   int unsigned                        gen_max_steps;
   int unsigned                        gen_due_span;
   int unsigned                        gen_percent;
+  bit                                 gen_any_length;
+  bit                                 allow_half;
   push_mode_e                         push_mode;
   int unsigned                        push_class;
   int unsigned                        push_count;
@@ -723,8 +725,12 @@ module tb_departure
       end
       GEN_RANDOM: begin
         if (random_range(1, 100) <= gen_percent) begin
-          request.flow = gen_first + random_range(0, gen_count - 1);
+          request.flow   = gen_first + random_range(0, gen_count - 1);
           request.length = STEP_BYTES * random_range(gen_min_steps, gen_max_steps);
+          if (gen_any_length) begin
+            request.length = random_range(STEP_BYTES * gen_min_steps,
+                                          STEP_BYTES * gen_max_steps + STEP_BYTES - 1);
+          end
           request.due_offset = random_range(0, gen_due_span);
           found = 1'b1;
         end
@@ -858,6 +864,7 @@ module tb_departure
     gen_mode         = GEN_SCRIPT;
     push_mode        = PUSH_NONE;
     push_count       = 0;
+    gen_any_length   = 1'b0;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) set_shift(c, DEFAULT_SHIFT);
     for (int unsigned f = 0; f < NUM_FLOWS; f++) flow_class_cfg[f] = 0;
     flow_class_cfg[BLOCKER_FLOW] = BLOCKER_CLASS;
@@ -878,6 +885,7 @@ module tb_departure
     case_pushouts      = 0;
     window_removals    = 0;
     measure_rate       = 1'b0;
+    allow_half         = 1'b0;
     first_removal_slot = 0;
     last_removal_slot  = 0;
     $display("case %s: start", name);
@@ -954,7 +962,7 @@ module tb_departure
   task automatic end_case();
     $display("case %s: %0d removals, %0d pushouts, %0d restamps, %0d half-dependent choices",
              case_name, case_removals, case_pushouts, model.restamps, model.half_choices);
-    if (model.half_choices != 0) begin
+    if (!allow_half && model.half_choices != 0) begin
       report("half-dependent choices", "0", $sformatf("%0d", model.half_choices));
     end
     if (case_errors == 0) begin

@@ -237,7 +237,8 @@ Every inverse weight is a multiple of a sixteenth of the bucket width and every
 length but one group of `class_restart` a multiple of 16 bytes, so finish times
 stay in the lower half of their buckets and the half order never decides a
 choice. Each case prints how often the model had to use the half order, and
-it fails when that count is not 0.
+every case but `bucket_halves` fails when that count is not 0. These cases
+therefore pass with one list per bucket and with two.
 
 A line of the list gives the classes, the buckets per zone, the case and the
 seed. The script builds each configuration once and runs one simulation per
@@ -260,7 +261,11 @@ lone_flow 1 reason` prints `KNOWN-FAIL` and does not fail the run.
 | `zone_other` | Pushouts move the virtual time to bucket 500, then two flows are stamped into the other zone while the current zone holds a flow. |
 | `zone_flip` | Random traffic with steps of 200 to 576 buckets, stalls and pushouts, so that the zone flips many times. |
 | `class_restart` | A class that ends in zone 1 restarts, a second flow arrives 0 to 5 slots behind a lone packet, and a flow refills within one bucket of the virtual time so that its previous finish is used. |
+| `bucket_halves` | Two flows in the upper half of a bucket and then two in its lower half, behind a full window and in the window, then random lengths of 64 to 207 bytes so that flows share buckets and halves. It fails with one list per bucket and is listed in `known_failures.txt`. |
 | `random` | Random traffic over every class with random bucket shifts, due times, MAC stalls and pushouts. |
+
+The 37 runs of the list take about 10 seconds. The two Verilator builds
+before them took 4 minutes on three shared cores.
 
 A case that does not reach what it aims at (for example fewer inserts before
 the end of a full window than it asks for) fails, and a case that claims one
