@@ -8,18 +8,13 @@ cases=$root/dv/tests/cases/departure_unit.txt
 known=$root/dv/tests/cases/known_failures.txt
 jobs=${JOBS:-8}
 timeout=${RUN_TIMEOUT:-600}
-sources=("$root/dv/unit/departure/waivers.vlt" "$root/rtl/sqm_pkg.sv" "$root/rtl/sqm_departure_pkg.sv"
-  "$root/rtl/sqm_ram_1r1w.sv" "$root/rtl/sqm_ram_1rw.sv" "$root/rtl/sqm_fifo.sv"
-  "$root/rtl/sqm_calendar_mux.sv" "$root/rtl/sqm_calendar_plane.sv" "$root/rtl/sqm_calendar.sv"
-  "$root/rtl/sqm_queue_mem_table.sv" "$root/rtl/sqm_queue_mem.sv" "$root/rtl/sqm_virtual_time.sv"
-  "$root/rtl/sqm_edd.sv" "$root/rtl/sqm_head_window.sv" "$root/rtl/sqm_walker.sv"
-  "$root/rtl/sqm_departure_tx.sv" "$root/rtl/sqm_departure_fetch.sv"
-  "$root/rtl/sqm_departure_apply.sv" "$root/rtl/sqm_departure.sv"
+# The whole RTL file list is read, so that a unit split into more files still builds.
+sources=("$root/dv/unit/departure/waivers.vlt" -F "$root/rtl/sqm.f"
   "$root/dv/unit/departure/departure_model_pkg.sv" "$root/dv/unit/departure/tb_departure.sv")
 
 command -v verilator >/dev/null || { echo "FAIL: verilator not found"; exit 1; }
 [ -r "$cases" ] || { echo "FAIL: $cases not found"; exit 1; }
-for source in "${sources[@]}"; do
+for source in "$root/rtl/sqm.f" "$root/dv/unit/departure/tb_departure.sv"; do
   [ -r "$source" ] || { echo "FAIL: $source not found"; exit 1; }
 done
 
