@@ -59,6 +59,17 @@ task automatic case_frontier_tail();
   wait_sent();
   drain();
 
+  $display("case %s: tail link kept after the appended flow falls out", case_name);
+  block_credits();
+  for (int unsigned flow = 1; flow <= 10; flow ++) send(flow, 10 * flow);
+  wait_sent();
+  wait_slots(12);
+  send(15, 20);
+  for (int unsigned flow = 16; flow <= 22; flow ++) send(flow, 15);
+  wait_sent();
+  wait_slots(6);
+  drain();
+
   $display("case %s: appends while one flow leaves per slot", case_name);
   for (int unsigned flow = 1; flow <= 6; flow ++) begin
     send(flow, 10 * flow);

@@ -221,7 +221,10 @@ results before its verdict.
 
 | Unit | Command | Runs |
 |---|---|---|
+| calendar | `dv/unit/calendar/run.sh` | `dv/tests/cases/calendar_unit.txt` |
 | departure | `dv/unit/departure/run.sh` | `dv/tests/cases/departure_unit.txt` |
+| loss calibration | `make -C dv/unit/loss_calib test` | `dv/tests/cases/loss_calib_seeds.txt` |
+| conservation assertions | `formal/conservation/run_sim.sh` | `dv/tests/cases/conservation_seeds.txt` |
 
 The departure testbench (`dv/unit/departure/tb_departure.sv`) connects
 `sqm_departure` to the real `sqm_queue_mem`, `sqm_calendar` and
@@ -246,10 +249,15 @@ line (`build/departure/unit/8x1024/sim +case=lone_flow +seed=1`). A failing
 line that `dv/tests/cases/known_failures.txt` lists as `departure-8x1024
 lone_flow 1 reason` prints `KNOWN-FAIL` and does not fail the run.
 
+Bucket numbers below are those of the build with 1,024 buckets per zone. The
+build with 4,096 uses four times the inverse weights, so every finish time
+lies at four times the bucket number and the zones are crossed at the same
+points.
+
 | Case | What it does |
 |---|---|
-| `frontier_full` | Twelve flows in one class behind a held MAC, then a new flow placed before each of the first ten, so that the window's last entry falls out and the walker resumes. |
-| `frontier_tail` | New flows appended to a bucket whose last flow the window holds: in the middle of the window, as its only entry, as the last entry of a full window, behind three flows of one bucket, and while one flow leaves per slot. |
+| `frontier_full` | Twelve flows in one class behind a held MAC, then a new flow placed at each of the first ten positions in turn, so that the window's last entry falls out and the walker resumes. |
+| `frontier_tail` | New flows appended to a bucket whose last flow the window holds: in the middle of the window, as its only entry, as the last entry of a full window, behind three flows of one bucket, in a full window that later inserts push the appended flow out of, and while one flow leaves per slot. |
 | `frontier_flight` | 24 backlogged flows ten buckets apart leave one per slot while new flows land 40 to 100 buckets ahead, around the end of the window and the walker's fetches. |
 | `frontier_empty` | Inserts into an empty class, beside a busy class, at gaps of 0 to 7 slots behind a lone packet, and right after the class empties. |
 | `masked_search` | One flow per bucket in 40 buckets, three rounds, at one removal per slot. |
