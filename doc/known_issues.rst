@@ -115,9 +115,11 @@ Verification
     restart while the window still holds entries or takes an insert in the
     same slot.
   * m005 ties the first-item test of the window's queue check to true. The
-    departure unit test kills it (``frontier_flight``, ``restamp_insert``,
-    ``zone_flip`` and ``random`` stop on the window's order assertion), but
-    the mutant table still runs it against the quick list only.
+    departure unit test kills it on the 8-class build with seed 1:
+    ``frontier_flight``, ``zone_flip`` and ``random`` stop on the window's
+    order assertion and ``restamp_insert`` on the head assertion of
+    ``sqm_departure``. The mutant table still runs it against the quick list
+    only.
   * m018 changes the initial value of the window's remaining-entry count,
     which is written before every read. Its eqy proof was stopped after 15
     minutes without a verdict.
