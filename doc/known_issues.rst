@@ -77,7 +77,6 @@ Verification
 * The ``make loss`` grid was measured on the RTL before the admission,
   loss-calibration and departure units were rebuilt. It has not been run
   again on its full length.
-* ``sqm_departure`` has no unit testbench.
 * The reference model still applies a flow-table write to the descriptors
   transferred after the write completes, and it checks a class change or
   disable against the packets that the flow holds after slot j, without the
@@ -90,6 +89,10 @@ Verification
   slot j, therefore mismatches the model until the model follows the
   specification. The regression changes the class of a flow only after
   it has drained (review R21).
+* The departure unit testbench plays the admission unit, so it never sends
+  an invalid descriptor, a threshold pushout or a candidate that waits for
+  room. It runs one build of 8 classes with 1,024 buckets per zone and one of
+  4 classes with 4,096.
 * ``cp_product_refresh`` no longer sees a product being replaced, because
   products travel with the descriptors. It counts a weight write that reaches
   a held entry whose next packet already has its product, which the
