@@ -195,24 +195,29 @@ module tb_departure
   class_id_t                          set_class            [          2];
   logic                               set_zone             [          2];
   logic            [    BUCKET_W-1:0] set_bucket           [          2];
+  logic                               set_half             [          2];
   logic                               clear_valid;
   class_id_t                          clear_class;
   logic                               clear_zone;
   logic            [    BUCKET_W-1:0] clear_bucket;
+  logic                               clear_half;
   logic                               search_valid;
   class_id_t                          search_class;
   logic                               search_cur_zone;
   logic                               search_start_zone;
   logic            [    BUCKET_W-1:0] search_start_bucket;
+  logic                               search_start_half;
   logic            [SEARCH_TAG_W-1:0] search_tag;
   logic                               result_valid;
   logic                               result_found;
   logic                               result_zone;
   logic            [    BUCKET_W-1:0] result_bucket;
+  logic                               result_half;
   logic            [SEARCH_TAG_W-1:0] result_tag;
   class_id_t                          probe_class          [          2];
   logic                               probe_zone           [          2];
   logic            [    BUCKET_W-1:0] probe_bucket         [          2];
+  logic                               probe_half           [          2];
   logic                               probe_set            [          2];
   logic            [ NUM_CLASSES-1:0] calendar_nonempty;
 
@@ -361,24 +366,29 @@ module tb_departure
       .i_set_class          (set_class),
       .i_set_zone           (set_zone),
       .i_set_bucket         (set_bucket),
+      .i_set_half           (set_half),
       .i_clear_valid        (clear_valid),
       .i_clear_class        (clear_class),
       .i_clear_zone         (clear_zone),
       .i_clear_bucket       (clear_bucket),
+      .i_clear_half         (clear_half),
       .i_search_valid       (search_valid),
       .i_search_class       (search_class),
       .i_search_cur_zone    (search_cur_zone),
       .i_search_start_zone  (search_start_zone),
       .i_search_start_bucket(search_start_bucket),
+      .i_search_start_half  (search_start_half),
       .i_search_tag         (search_tag),
       .o_result_valid       (result_valid),
       .o_result_found       (result_found),
       .o_result_zone        (result_zone),
       .o_result_bucket      (result_bucket),
+      .o_result_half        (result_half),
       .o_result_tag         (result_tag),
       .i_probe_class        (probe_class),
       .i_probe_zone         (probe_zone),
       .i_probe_bucket       (probe_bucket),
+      .i_probe_half         (probe_half),
       .o_probe_set          (probe_set),
       .o_nonempty           (calendar_nonempty)
   );
@@ -536,24 +546,29 @@ module tb_departure
       .o_set_class           (set_class),
       .o_set_zone            (set_zone),
       .o_set_bucket          (set_bucket),
+      .o_set_half            (set_half),
       .o_clear_valid         (clear_valid),
       .o_clear_class         (clear_class),
       .o_clear_zone          (clear_zone),
       .o_clear_bucket        (clear_bucket),
+      .o_clear_half          (clear_half),
       .o_search_valid        (search_valid),
       .o_search_class        (search_class),
       .o_search_cur_zone     (search_cur_zone),
       .o_search_start_zone   (search_start_zone),
       .o_search_start_bucket (search_start_bucket),
+      .o_search_start_half   (search_start_half),
       .o_search_tag          (search_tag),
       .i_result_valid        (result_valid),
       .i_result_found        (result_found),
       .i_result_zone         (result_zone),
       .i_result_bucket       (result_bucket),
+      .i_result_half         (result_half),
       .i_result_tag          (result_tag),
       .o_probe_class         (probe_class),
       .o_probe_zone          (probe_zone),
       .o_probe_bucket        (probe_bucket),
+      .o_probe_half          (probe_half),
       .i_probe_set           (probe_set),
       .o_events              (events),
       .o_class_nonempty      (class_nonempty)
