@@ -537,7 +537,9 @@ Reset and initialization
 
 ``i_rst_n`` resets the whole block, which has one clock domain. While it is
 low, ``o_enq_ready``, ``o_tx_valid``, ``o_disc_valid`` and ``o_pready`` are
-low, so no port takes a transfer. Packets buffered before a reset are
+low, so no port takes a transfer. The APB master must hold ``i_psel`` low
+while ``i_rst_n`` is low, so the setup phase of the first access can fall in
+cycle 0 at the earliest. Packets buffered before a reset are
 forgotten, and so are the entries of the transmit and discard queues. The
 environment resets the packet buffer manager with the block.
 
@@ -560,9 +562,10 @@ A refused write returns ``o_pslverr``, changes nothing and sets the sticky
 * a flow-table write with enable set whose class is at or above
   ``NUM_CLASSES``, whose inverse weight is zero, or whose largest step
   ``9216 * w`` is above ``B * 2^K[class]``;
-* a flow-table write that changes the class of a flow or disables it while
-  the flow holds packets or has a descriptor waiting in the input queue (see
-  Flow-table writes for the cycles);
+* a flow-table write with the enable bit clear, or with a class other than
+  the entry's, while the flow holds packets or has a descriptor waiting in
+  the input queue (see Flow-table writes for the cycles). This holds for a
+  flow that is already disabled too;
 * a bucket shift write above 31, or for a class that holds packets, or one
   that lowers the bucket shift of a class that has an enabled flow (raising
   it is always safe, because it only widens the zone);

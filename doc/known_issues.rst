@@ -30,6 +30,16 @@ Design
   probe path from ``i_probe_class`` to ``o_probe_set``, also from input to
   output. The bit per bucket half added one 2:1 level to that read (-221.9 ps
   with one list per bucket). Its paths from registers have +1,594.8 ps.
+* A weight write changes the products only of packets transferred from two
+  cycles before the write completes (see Flow-table writes in
+  ``doc/interface.rst``). Packets that are buffered or wait in the input
+  queue keep the products of the old weight, because each product is formed
+  at the lookup and stored with its descriptor. The architecture asks for
+  every stamp computed from a fixed number of cycles after the write to use
+  the new weight, including the products held in the head windows and those
+  of waiting descriptors. A flow whose weight is changed while it is
+  backlogged therefore takes the new rate only after its buffered packets
+  have left.
 * The discard counter stays within -max(LW, 1.0) to LW. For a loss weight
   below 1.0 it can reach below -LW (down to -1.0), so the requirement's
   invariant (within one loss weight of zero) holds only for LW of 1.0 or more.
@@ -116,10 +126,6 @@ Verification
   * m005 ties the first-item test of the window's queue check to true. A
     killing test needs an insert behind the bucket being listed but before
     the first queued bucket.
-* ``reset_first_cycle`` starts the APB setup phase in cycle 0, so the
-  access phase begins in cycle 1. No test raises ``i_psel`` while
-  ``i_rst_n`` is low, which an access phase in cycle 0 would need, because
-  the specification does not say whether a setup phase may fall in reset.
 * The CI time on two cores has not been measured. The 8-core run used 135
   minutes of user CPU time, so two idle cores need at least about 70 minutes.
 * The conservation proof is bounded at 34 cycles, which reaches only the
