@@ -116,16 +116,11 @@ Verification
   ``bucket_clear_search`` aim at them with many flows of one class at full
   load, but a coverage build of the minimum size with seeds 5 and 6 of each
   reached neither.
-* Five mutants survive with neither a killing test nor a proof. They are
-  listed with their reasons in ``dv/mutants/known_survivors.txt``, which
-  ``make mutants`` reports without failing:
-
-  * m002 ties off the restart of a head window. A killing test needs a
-    restart while the window still holds entries or takes an insert in the
-    same slot.
-  * m005 ties the first-item test of the window's queue check to true. A
-    killing test needs an insert behind the bucket being listed but before
-    the first queued bucket.
+* One mutant is waived, m046, which changes the reason field of a transmit
+  entry. The top level drops that field, because the transmit stream carries
+  no reason, so no test at the ports can kill it, and the equivalence script
+  proves mutants inside their own unit, where the field is an output. Its
+  reason is in ``dv/mutants/known_survivors.txt``.
 * The CI time on two cores has not been measured. The 8-core run used 135
   minutes of user CPU time, so two idle cores need at least about 70 minutes.
 * The conservation proof is bounded at 34 cycles, which reaches only the
