@@ -118,8 +118,14 @@ task automatic test_reset_first_cycle();
     if (round == 0) wait_cycles(2000 + $urandom % 6000);
     else run_traffic(packets / (rounds + 1));
     u_fabric.running = 1;
-    u_mac.hold = $urandom % 2;
+
+    // Hold the MAC until packets are buffered behind the transmit queue
+    u_mac.hold = 1;
     u_bufmgr.hold = $urandom % 2;
+    for (int unsigned held = 0; held < 20000; held++) begin
+      if (u_scoreboard.model.buffered_packets() != 0) break;
+      @(posedge clk);
+    end
     wait_cycles($urandom % 200);
     reads_on = 0;
     u_fabric.running = 0;

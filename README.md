@@ -115,6 +115,7 @@ machine, on the RTL of this repository unless the line says otherwise.
 | Line and branch coverage of the RTL | 99.2 % of lines, 98.8 % of branches, 36 of 38 cover points | `make coverage` |
 | Mutants (deliberate one-line faults on copies) | 30 rows: 24 killed, 2 proved equivalent by eqy (m012, m036), 4 open and listed (m002, m005, m018, m043). m045 replaced m031, which did not build, and was run on its own. Since that run, m018 has been proved equivalent by netlist identity and m043 by a miter proof, each run alone with `scripts/mutants/equivalence.py` | `make mutants` |
 | Exact schedule at the default build: 20 seeds of 150,000 to 200,000 packets, inverse weights from 1/256 to above 100,000, random MAC stalls, 10 seeds with three resets under traffic | 20 of 20 pass, 0 mismatches, on the RTL of an earlier release | `make long` |
+| Mixed parameter ends, every transfer and register read compared with the model: `flows_max` (16,384 flows, 2,048 cells, 4 delay classes, 1,024 buckets) and `cells_max` (1,024 flows, 16,384 cells, 2 delay classes, 4,096 buckets) | 16 of 16 pass, 8 runs on each build | `make long` (`dv/tests/cases/params.txt`), run alone with `dv/run_regress.sh` |
 
 The `make long` list now runs every acceptance seed with 200,000 packets after
 three resets under traffic. It has not been run on the current RTL.

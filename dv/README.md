@@ -128,7 +128,7 @@ acceptance list.
 | `empty_class_discard` | The buffer is filled to the full mark with two classes, then one packet is sent into an empty class, so that a full discard falls due in its admission slot. |
 | `pushout_restart` | Flow A alone in class 0 with the buffer at the mark, then one cell over the mark and flow B's first packet at gaps of 0 to 5 cycles before or after it, so that a pushout empties the class just before B arrives or finds B not yet visible. |
 | `register_header` | Reads every register at the address that `sw/sqm_regs.h` gives, during the sweep, and checks its reset value. A write and a read back then check each access type of the header: read-only registers refuse the write and set `ERROR`, read-write registers take a write of every bit of the header's field masks and read it back, and `STATUS.ERROR` clears on a write of one. After the sweep, flow entries read as the header's reset value, and three entries are written through its field macros, read back, decoded and given traffic. The testbench's own addresses and the model's discard reasons are compared with the header too. |
-| `reset_first_cycle` | Resets under traffic with the outputs stalled at random, eight by default (`+resets=N`). Each reset is followed by an access whose setup phase is cycle 0: a `CTRL` write or a `THRESHOLD` read, each with a descriptor held valid from cycle 0, or a flow-table write or read. A register access must complete in cycle 1, a flow-table access in cycle `INIT_CYCLES + 3`, and the descriptor must transfer in cycle `INIT_CYCLES`. |
+| `reset_first_cycle` | Resets under traffic, eight by default (`+resets=N`). Before each reset the MAC is held until packets are buffered behind the transmit queue, and the discard stream is held at random. Each reset is followed by an access whose setup phase is cycle 0: a `CTRL` write or a `THRESHOLD` read, each with a descriptor held valid from cycle 0, or a flow-table write or read. A register access must complete in cycle 1, a flow-table access in cycle `INIT_CYCLES + 3`, and the descriptor must transfer in cycle `INIT_CYCLES`. |
 | `lone_flow_pushout` | One flow of 64-byte packets fills the buffer above the mark, then the MAC takes 148.8 Mpps with stalls of 1 to 8 cycles, so that pushouts fall between departures of the flow. It prints removals per slot and how many pushouts fell between two departures in consecutive slots. |
 
 ## Register header
