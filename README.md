@@ -117,6 +117,7 @@ machine, on the RTL of this repository unless the line says otherwise.
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types, flow entries written through its field macros | 84 registers (default) and 48 (minimum), every value and access type as the header gives, run alone on both builds | `register_header`, run alone with `dv/run_regress.sh` |
 | Completion of an access whose setup phase is cycle 0 after a reset under traffic, 8 resets per run, both builds | register read or write in cycle 1, flow-table read or write in cycle `INIT_CYCLES` + 3, a descriptor valid from cycle 0 transferred in cycle `INIT_CYCLES`, run alone on both builds | `reset_first_cycle`, run alone with `dv/run_regress.sh` |
 | Exact schedule at the default build: 20 seeds of 150,000 to 200,000 packets, inverse weights from 1/256 to above 100,000, random MAC stalls, 10 seeds with three resets under traffic | 20 of 20 pass, 0 mismatches, on the RTL of an earlier release | `make long` |
+| Mixed parameter ends, every transfer and register read compared with the model: `flows_max` (16,384 flows, 2,048 cells, 4 delay classes, 1,024 buckets) and `cells_max` (1,024 flows, 16,384 cells, 2 delay classes, 4,096 buckets) | 16 of 16 pass, 8 runs on each build | `make long` (`dv/tests/cases/params.txt`), run alone with `dv/run_regress.sh` |
 
 The `make long` list now runs every acceptance seed with 200,000 packets after
 three resets under traffic. It has not been run on the current RTL.

@@ -129,7 +129,7 @@ acceptance list.
 | `pushout_restart` | Flow A alone in class 0 with the buffer at the mark, then one cell over the mark and flow B's first packet at gaps of 0 to 5 cycles before or after it, so that a pushout empties the class just before B arrives or finds B not yet visible. |
 | `bucket_halves` | Twelve flows fill the head window from bucket 0 of class 0, then eight flows go to each half of bucket 1, alternating and upper first, with falling finish times in the upper half. The class-0 departures must be bucket 0, the lower half and the upper half, each in arrival order. |
 | `register_header` | Reads every register at the address that `sw/sqm_regs.h` gives, during the sweep, and checks its reset value. A write and a read back then check each access type of the header: read-only registers refuse the write and set `ERROR`, read-write registers take a write of every bit of the header's field masks and read it back, and `STATUS.ERROR` clears on a write of one. After the sweep, flow entries read as the header's reset value, and three entries are written through its field macros, read back, decoded and given traffic. The testbench's own addresses and the model's discard reasons are compared with the header too. |
-| `reset_first_cycle` | Resets under traffic with the outputs stalled at random, eight by default (`+resets=N`). Each reset is followed by an access whose setup phase is cycle 0: a `CTRL` write or a `THRESHOLD` read, each with a descriptor held valid from cycle 0, or a flow-table write or read. A register access must complete in cycle 1, a flow-table access in cycle `INIT_CYCLES + 3`, and the descriptor must transfer in cycle `INIT_CYCLES`. |
+| `reset_first_cycle` | Resets under traffic, eight by default (`+resets=N`). Before each reset the MAC is held until packets are buffered behind the transmit queue, and the discard stream is held at random. Each reset is followed by an access whose setup phase is cycle 0: a `CTRL` write or a `THRESHOLD` read, each with a descriptor held valid from cycle 0, or a flow-table write or read. A register access must complete in cycle 1, a flow-table access in cycle `INIT_CYCLES + 3`, and the descriptor must transfer in cycle `INIT_CYCLES`. |
 | `lone_flow_pushout` | One flow of 64-byte packets fills the buffer above the mark, then the MAC takes 148.8 Mpps with stalls of 1 to 8 cycles, so that pushouts fall between departures of the flow. It prints removals per slot and how many pushouts fell between two departures in consecutive slots. |
 | `halves_drain` | Class 0 at buckets of 256 bytes holds more flows in bucket 0 than the head window's 8 entries, and behind them flows in both halves of bucket 1, each upper-half flow inserted before its lower-half partner. Every flow sends four packets, so restamps spread over later buckets and halves. The MAC then drains the class, and the first packets of the lower half must all leave before any of the upper half. |
 | `halves_one_empty` | In 24 rounds, 0 to 12 flows in bucket 0, then 1 to 3 flows in the lower half and one flow in the upper half of bucket 1. The lower half empties by departures, or in the later rounds by restamps out of the bucket, and the upper-half flow must still leave. |
