@@ -65,6 +65,9 @@ Design
   lose 128 of every 129 packets there, so they are often without a head when
   a full discard wants low priority, and the discard falls back to high
   priority.
+* ``sqm_head_window.sv`` (about 800 lines that are neither blank nor
+  comments) and ``sqm_departure.sv`` (about 700) are longer than the 600
+  lines of logic after which a module is split.
 * The calendar bitmaps are flip-flops (about 135,000 bits at full size, one
   for each half of a bucket), which makes the block far larger than the
   40,000 cells that the layout flow takes whole.
@@ -87,18 +90,6 @@ Verification
 * The ``make loss`` grid was measured on the RTL before the admission,
   loss-calibration and departure units were rebuilt. It has not been run
   again on its full length.
-* The reference model still applies a flow-table write to the descriptors
-  transferred after the write completes, and it checks a class change or
-  disable against the packets that the flow holds after slot j, without the
-  descriptors that wait in the input queue. The RTL follows the
-  specification: the write applies from the transfer in ``S(j) - 1``, and the
-  check uses the state after slot j - 1 and the waiting descriptors. A test
-  whose write completes in the cycle of a transfer of the same flow or in one
-  of the two cycles after it, or that changes the class of a flow or
-  disables it while a descriptor of it waits or its last packet leaves in
-  slot j, therefore mismatches the model until the model follows the
-  specification. The regression changes the class of a flow only after
-  it has drained (review R21).
 * The departure unit testbench plays the admission unit, so it never sends
   an invalid descriptor, a threshold pushout or a candidate that waits for
   room. It runs one build of 8 classes with 1,024 buckets per zone and one of
@@ -121,8 +112,11 @@ Verification
   no reason, so no test at the ports can kill it, and the equivalence script
   proves mutants inside their own unit, where the field is an output. Its
   reason is in ``dv/mutants/known_survivors.txt``.
-* The CI time on two cores has not been measured. The 8-core run used 135
-  minutes of user CPU time, so two idle cores need at least about 70 minutes.
+* The CI time on two cores was measured once, with
+  ``time taskset -c 0,1 .ci/run`` on a clean clone of the previous release
+  (71 minutes, 128 minutes of user CPU time, every target passing), before
+  this release added the departure unit test and 22 regression runs. It has
+  not been measured on this release.
 * The conservation proof is bounded at 34 cycles, which reaches only the
   first packets that leave the block. k-induction does not converge. Full
   discards are not reached at that size, because the full mark lies below
