@@ -245,7 +245,9 @@ the case has no test yet.
        cycles before it completes. The refusal of a class change or disable
        counts the descriptors of the flow in the input queue, found by a
        parallel compare against a flow-ID register per queue entry and
-       pipeline stage.
+       pipeline stage. The entry is read at the lookup after the transfer,
+       not at admission, so a weight write leaves the products of waiting
+       and buffered packets on the old weight (a known issue).
      - ``flow_table_load`` (reads and weight writes every 1,000 cycles at
        400 % load, enqueue rate measured), ``flow_table_first_cycle``, and
        ``waiting_weight_change``, ``waiting_class_change`` and

@@ -50,7 +50,7 @@ Design
   rates, which the requirement wants within 5 %. Every flow gets its
   weight's share of removals (transmits and pushouts together), but the
   split between the two is skewed. In ``make loss`` the worst flow of every
-  point misses its rate share by 51 % to 475 %. The runs match the reference
+  point misses its rate share by 52 % to 478 %. The runs match the reference
   model packet for packet, so the behaviour follows the specification. The
   likely cause, inferred from the per-flow counts and not traced, is that
   EDD sends a class when its head packet is the oldest, so a flow with a
@@ -58,10 +58,10 @@ Design
   class's pushouts.
 * With 4 delay classes the loss rates of the classes of one loss priority
   spread by more than the 10 % that the requirement allows at three points
-  of ``make loss`` (15.4 % at target 128 and mix 3, 15.7 % and 13.7 % at
-  mix 0.3). This was inferred from the counts and not traced.
+  of ``make loss`` (16.9 % and 11.5 % at target 128 and mix 3, and at mix 0.3
+  15.8 % at target 8 and 13.8 % at target 128). The cause has not been traced.
 * At target 128 and mix 1, which the bound allows, the loss-rate ratio reaches
-  42.9 with 2 delay classes and 91.3 with 4. The low-priority classes must
+  42.3 with 2 delay classes and 91.2 with 4. The low-priority classes must
   lose 128 of every 129 packets there, so they are often without a head when
   a full discard wants low priority, and the discard falls back to high
   priority.
@@ -87,9 +87,6 @@ Verification
   class spread and the loss weight. The flow-share check is made for every
   flow with 200 or more pushouts, where the sampling spread alone is about
   7 % of the share.
-* The ``make loss`` grid was measured on the RTL before the admission,
-  loss-calibration and departure units were rebuilt. It has not been run
-  again on its full length.
 * The departure unit testbench plays the admission unit, so it never sends
   an invalid descriptor, a threshold pushout or a candidate that waits for
   room. It runs one build of 8 classes with 1,024 buckets per zone and one of
@@ -114,9 +111,16 @@ Verification
   reason is in ``dv/mutants/known_survivors.txt``.
 * The CI time on two cores was measured once, with
   ``time taskset -c 0,1 .ci/run`` on a clean clone of the previous release
-  (71 minutes, 128 minutes of user CPU time, every target passing), before
-  this release added the departure unit test and 22 regression runs. It has
-  not been measured on this release.
+  (71 minutes, 128 minutes of user CPU time, every target passing). It has
+  not been measured on this release, which added the departure unit test and
+  22 regression runs. The coverage builds of this release also simulate
+  about 1.8 times slower (``all_classes`` seed 1 at the default size, 33 s
+  against 18 s, run alone). The cause was not traced. It probably lies in
+  the head window written per entry, because builds without coverage of two
+  lists per bucket alone and of the release before both run that test in
+  12 to 14 s, but a build of the new head window alone was not timed. The 8-core run of this release used 249
+  minutes of user CPU time, so a two-core run is expected to take well over
+  the 71 minutes of the previous release and may come close to 120 minutes.
 * The conservation proof is bounded at 34 cycles, which reaches only the
   first packets that leave the block. k-induction does not converge. Full
   discards are not reached at that size, because the full mark lies below

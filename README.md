@@ -84,15 +84,16 @@ the last line is the test summary. No run has been moved out of CI.
 
 | Command | Cores | Wall time |
 |---|---|---|
-| `time .ci/run` | 8 | 26 minutes (1,545 s, 135 minutes of user CPU time), every target passing |
-| `time taskset -c 0,1 .ci/run` | 2 | not measured |
+| `time .ci/run` | 8 | 48 minutes (2,869 s, 249 minutes of user CPU time), every target passing |
+| `time taskset -c 0,1 .ci/run` | 2 | 71 minutes (4,265 s, 128 minutes of user CPU time) on the previous release, every target passing; not measured on this release |
 
-The 8-core run was made on a clean clone with an empty `HOME`, with one
-mutant run sharing the machine for its first ten minutes. Its `make test`
-took 17 minutes, of which the two Verilator builds with coverage take about
-ten, because the testbench's test dispatch compiles as one large C++
-function. `make mutants` is the last target to finish. A run on two cores
-has not been measured.
+Both runs were made on a clean clone with an empty `HOME`. The 8-core run
+shared the machine with a `make loss` run of two jobs, and with the build of
+`make long` in its last twelve minutes. `make test` took 31 minutes and
+`make mutants`, the last target to finish, 48. The two-core run of the
+previous release took 71 minutes with the machine otherwise lightly loaded.
+This release simulates more slowly (see the known issues), so its two-core
+time is expected to be higher.
 
 ## Measured results
 
@@ -101,23 +102,23 @@ machine, on the RTL of this repository unless the line says otherwise.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 99 runs on the RTL with one list per bucket: 94 pass, 5 known failures (`fairness`, `fairness_bucket_order` and one `loss_ratio` point). With two lists per bucket, 86 of the 100 lines of the list were run alone and pass, among them `fairness`, `fairness_bucket_order` and the new `bucket_halves`. A full `make test` has not been run since | `make test` |
+| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 119 runs: 118 pass, 1 known failure (the `loss_ratio` point listed in `dv/tests/cases/known_failures.txt`) | `make test` |
 | Unit tests of the calendar and the loss calibration, conservation assertions in simulation | 6, 4 and 10 runs pass | `make test` |
-| Departure unit test against its own model, 15 cases on 8 classes with 1,024 buckets per zone and 4 classes with 4,096, one removal per slot where a case claims it | 37 runs: 35 pass, 2 known failures (`bucket_halves`, two lists per bucket not built) | `dv/unit/departure/run.sh` |
+| Departure unit test against its own model, 15 cases on 8 classes with 1,024 buckets per zone and 4 classes with 4,096, one removal per slot where a case claims it | 37 runs pass | `make test` (`dv/unit/departure/run.sh`) |
 | Removals per slot, one backlogged flow of 64-byte packets, MAC always ready | 1.0000 (10,000 in 20,000 cycles), both builds | `make test` (`lone_flow_rate`) |
 | Removals per slot, one flow per bucket in every class | 1.0000, both builds | `make test` (`one_flow_per_bucket`) |
 | Enqueues and departures per cycle, 64-byte packets offered every two cycles, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (one every 2.5804 cycles, 148.81 Mpps), 11,247 pushouts, both builds | `make test` (`rate_pushout`) |
 | Removals per slot, one flow of 64-byte packets above the full mark, MAC at 148.8 Mpps with short stalls | 1.0000, with 2,029 (default) and 2,001 (minimum) pushouts between two departures in 10,000 slots | `make test` (`lone_flow_pushout`) |
-| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | met, the worst pair at 0.87 of the bound on both builds (0.83 in `fairness_bucket_order`) | `make test` (`fairness`) |
-| Flow-table reads and rewrites every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles, 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
+| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | met, the worst pair at 0.87 of the bound on both builds (0.83 in `fairness_bucket_order`, the case of review R13) | `make test` (`fairness`, `fairness_bucket_order`) |
+| Flow-table reads and weight writes every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles (30 reads and 30 writes), 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
 | Calendar search returns the earliest set bucket half in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 cycles | `make formal` |
-| Line and branch coverage of the RTL | 99.2 % of lines, 98.8 % of branches, 36 of 38 cover points | `make coverage` |
-| Mutants (deliberate one-line faults on copies) | 30 rows: 23 killed, 2 proved equivalent by eqy (m012, m036), 5 open and listed (m002, m005, m018, m043, m046). m045 replaced m031, which did not build. m046 and m047 replaced m015 and m030, whose calendar lines two lists per bucket rewrote, and were run on their own. The other rows and the proof of m036 have not been run again on the RTL with two lists per bucket | `make mutants` |
-| Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types, flow entries written through its field macros | 84 registers (default) and 48 (minimum), every value and access type as the header gives, run alone on both builds | `register_header`, run alone with `dv/run_regress.sh` |
-| Completion of an access whose setup phase is cycle 0 after a reset under traffic, 8 resets per run, both builds | register read or write in cycle 1, flow-table read or write in cycle `INIT_CYCLES` + 3, a descriptor valid from cycle 0 transferred in cycle `INIT_CYCLES`, run alone on both builds | `reset_first_cycle`, run alone with `dv/run_regress.sh` |
+| Line and branch coverage of the RTL | 99.8 % of lines, 99.2 % of branches (`sqm_head_window.sv` 98.1 % and 97.4 %), 36 of 38 cover points | `make coverage` |
+| Mutants (deliberate one-line faults on copies) | 30 rows: 26 killed, 3 proved equivalent (m012 and m036 by eqy, m043 by a SymbiYosys miter with a checked invariant), 1 waived (m046, a field that the top level drops). m002, m011, m018 and m045 left the table when the head window was rewritten, m015 and m030 when the calendar gained half bits, and m046 to m051 were drawn in their place | `make mutants` |
+| Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types, flow entries written through its field macros | 84 registers (default) and 48 (minimum), every value and access type as the header gives | `make test` (`register_header`) |
+| Completion of an access whose setup phase is cycle 0 after a reset under traffic, 8 resets per run, both builds | register read or write in cycle 1, flow-table read or write in cycle `INIT_CYCLES` + 3, a descriptor valid from cycle 0 transferred in cycle `INIT_CYCLES` | `make test` (`reset_first_cycle`) |
 | Exact schedule at the default build: 20 seeds of 150,000 to 200,000 packets, inverse weights from 1/256 to above 100,000, random MAC stalls, 10 seeds with three resets under traffic | 20 of 20 pass, 0 mismatches, on the RTL of an earlier release | `make long` |
-| Mixed parameter ends, every transfer and register read compared with the model: `flows_max` (16,384 flows, 2,048 cells, 4 delay classes, 1,024 buckets) and `cells_max` (1,024 flows, 16,384 cells, 2 delay classes, 4,096 buckets) | 16 of 16 pass, 8 runs on each build | `make long` (`dv/tests/cases/params.txt`), run alone with `dv/run_regress.sh` |
+| Mixed parameter ends, every transfer and register read compared with the model: `flows_max` (16,384 flows, 2,048 cells, 4 delay classes, 1,024 buckets) and `cells_max` (1,024 flows, 16,384 cells, 2 delay classes, 4,096 buckets) | 16 of 16 pass, 8 runs on each build, on the RTL before two lists per bucket and the head window written per entry | `make long` (`dv/tests/cases/params.txt`), run alone with `dv/run_regress.sh` |
 
 The `make long` list now runs every acceptance seed with 200,000 packets after
 three resets under traffic. It has not been run on the current RTL.
@@ -166,63 +167,65 @@ its share of the offered packets, over the flows with 200 pushouts or more.
 The requirement allows 5 %, 10 % and 5 %. At every load that was checked,
 `LOSS_WEIGHT` equalled the reference model's value and lay within 1.6e-5 of
 the formula computed in double precision from the meters read over APB. The
-grid was run on the RTL before the admission, loss-calibration and departure
-units were rebuilt for timing, and has not been run again since. The two
-points of the grid that `make test` runs pass or fail as the grid did.
+grid below was run on the RTL of this release. The two points of the grid that
+`make test` runs pass or fail as the grid did.
 
 | Target | Mix | Delay classes | Ratio measured | Bound | Ratio check | Class spread, low / high | Worst flow share error | Loss weight loads checked | Run |
 |---|---|---|---|---|---|---|---|---|---|
-| 8 | 0.3 | 2 | 2.84 | 2.86 | unreachable | 0.2 % / 0.5 % | 112 % | 3 | fail |
-| 8 | 0.5 | 2 | 4.09 | 4.00 | unreachable | 0.1 % / 2.7 % | 298 % | 4 | fail |
-| 8 | 0.8 | 2 | 7.94 | 10.00 | pass | 2.3 % / 3.6 % | 425 % | 5 | fail |
-| 8 | 1.0 | 2 | 8.18 | none | pass | 0.2 % / 2.6 % | 84 % | 6 | fail |
-| 8 | 1.4 | 2 | 7.96 | none | pass | 0.4 % / 2.3 % | 183 % | 7 | fail |
-| 8 | 2.0 | 2 | 7.98 | none | pass | 0.7 % / 0.7 % | 180 % | 8 | fail |
-| 8 | 3.0 | 2 | 8.02 | none | pass | 0.7 % / 1.1 % | 370 % | 11 | fail |
-| 32 | 0.3 | 2 | 2.86 | 2.86 | unreachable | 0.0 % / 4.2 % | 134 % | 3 | fail |
-| 32 | 0.5 | 2 | 4.01 | 4.00 | unreachable | 0.2 % / 3.6 % | 287 % | 4 | fail |
-| 32 | 0.8 | 2 | 10.40 | 10.00 | unreachable | 0.0 % / 0.9 % | 130 % | 6 | fail |
-| 32 | 1.0 | 2 | 31.81 | none | pass | 0.7 % / 0.1 % | 414 % | 14 | fail |
-| 32 | 1.4 | 2 | 32.14 | none | pass | 1.0 % / 0.9 % | 98 % | 18 | fail |
-| 32 | 2.0 | 2 | 32.10 | none | pass | 0.5 % / 0.0 % | 219 % | 24 | fail |
-| 32 | 3.0 | 2 | 31.96 | none | pass | 0.0 % / 0.2 % | 128 % | 35 | fail |
-| 128 | 0.3 | 2 | 2.90 | 2.86 | unreachable | 0.0 % / 2.1 % | 173 % | 3 | fail |
-| 128 | 0.5 | 2 | 4.04 | 4.00 | unreachable | 0.1 % / 1.3 % | 219 % | 4 | fail |
-| 128 | 0.8 | 2 | 9.65 | 10.00 | unreachable | 2.8 % / 1.0 % | 141 % | 5 | fail |
-| 128 | 1.0 | 2 | 42.86 | none | **fail** | 6.6 % / 2.4 % | 160 % | 17 | fail |
-| 128 | 1.4 | 2 | 128.12 | none | pass | 0.3 % / 0.1 % | 75 % | 63 | fail |
-| 128 | 2.0 | 2 | 127.98 | none | pass | 1.3 % / 0.1 % | 206 % | 89 | fail |
-| 128 | 3.0 | 2 | 128.05 | none | pass | 1.2 % / 0.2 % | 116 % | 132 | fail |
-| 8 | 0.3 | 4 | 2.93 | 2.86 | unreachable | 0.0 % / 15.7 % | 205 % | 3 | fail |
-| 8 | 0.5 | 4 | 4.00 | 4.00 | unreachable | 0.1 % / 4.7 % | 318 % | 4 | fail |
-| 8 | 0.8 | 4 | 7.87 | 10.00 | pass | 3.5 % / 5.1 % | 179 % | 5 | fail |
-| 8 | 1.0 | 4 | 7.97 | none | pass | 5.6 % / 4.9 % | 475 % | 6 | fail |
-| 8 | 1.4 | 4 | 8.03 | none | pass | 4.1 % / 3.9 % | 442 % | 7 | fail |
-| 8 | 2.0 | 4 | 8.04 | none | pass | 1.8 % / 3.1 % | 434 % | 8 | fail |
-| 8 | 3.0 | 4 | 7.98 | none | pass | 1.1 % / 3.8 % | 156 % | 11 | fail |
-| 32 | 0.3 | 4 | 2.96 | 2.86 | unreachable | 0.1 % / 4.6 % | 198 % | 3 | fail |
-| 32 | 0.5 | 4 | 3.94 | 4.00 | unreachable | 0.1 % / 3.2 % | 190 % | 3 | fail |
-| 32 | 0.8 | 4 | 10.10 | 10.00 | unreachable | 0.2 % / 1.2 % | 145 % | 6 | fail |
-| 32 | 1.0 | 4 | 31.80 | none | pass | 2.7 % / 1.9 % | 88 % | 14 | fail |
-| 32 | 1.4 | 4 | 31.84 | none | pass | 2.3 % / 0.8 % | 200 % | 18 | fail |
-| 32 | 2.0 | 4 | 31.95 | none | pass | 3.9 % / 1.5 % | 317 % | 24 | fail |
-| 32 | 3.0 | 4 | 32.02 | none | pass | 0.5 % / 0.5 % | 75 % | 35 | fail |
-| 128 | 0.3 | 4 | 2.85 | 2.86 | unreachable | 0.3 % / 13.7 % | 160 % | 3 | fail |
-| 128 | 0.5 | 4 | 4.00 | 4.00 | unreachable | 0.0 % / 4.6 % | 258 % | 4 | fail |
-| 128 | 0.8 | 4 | 10.09 | 10.00 | unreachable | 0.0 % / 5.1 % | 169 % | 6 | fail |
-| 128 | 1.0 | 4 | 91.35 | none | **fail** | 3.3 % / 1.1 % | 271 % | 34 | fail |
-| 128 | 1.4 | 4 | 127.85 | none | pass | 4.0 % / 0.4 % | 219 % | 63 | fail |
-| 128 | 2.0 | 4 | 127.85 | none | pass | 9.2 % / 0.5 % | 208 % | 89 | fail |
-| 128 | 3.0 | 4 | 128.00 | none | pass | 15.4 % / 9.1 % | 51 % | 133 | fail |
+| 8 | 0.3 | 2 | 2.84 | 2.86 | unreachable | 0.2 % / 0.5 % | 111 % | 3 | fail |
+| 8 | 0.5 | 2 | 4.09 | 4.00 | unreachable | 0.1 % / 2.8 % | 299 % | 4 | fail |
+| 8 | 0.8 | 2 | 7.92 | 10.00 | pass | 2.5 % / 3.8 % | 433 % | 5 | fail |
+| 8 | 1.0 | 2 | 8.18 | none | pass | 0.2 % / 2.5 % | 83 % | 6 | fail |
+| 8 | 1.4 | 2 | 7.96 | none | pass | 0.4 % / 2.3 % | 181 % | 7 | fail |
+| 8 | 2.0 | 2 | 7.98 | none | pass | 0.7 % / 0.7 % | 174 % | 8 | fail |
+| 8 | 3.0 | 2 | 8.01 | none | pass | 0.7 % / 1.1 % | 341 % | 11 | fail |
+| 32 | 0.3 | 2 | 2.86 | 2.86 | unreachable | 0.1 % / 4.2 % | 123 % | 3 | fail |
+| 32 | 0.5 | 2 | 4.01 | 4.00 | unreachable | 0.2 % / 3.6 % | 286 % | 4 | fail |
+| 32 | 0.8 | 2 | 10.40 | 10.00 | unreachable | 0.0 % / 0.9 % | 131 % | 6 | fail |
+| 32 | 1.0 | 2 | 31.81 | none | pass | 0.7 % / 0.1 % | 394 % | 14 | fail |
+| 32 | 1.4 | 2 | 32.14 | none | pass | 1.0 % / 0.9 % | 86 % | 18 | fail |
+| 32 | 2.0 | 2 | 32.10 | none | pass | 0.4 % / 0.0 % | 220 % | 24 | fail |
+| 32 | 3.0 | 2 | 31.96 | none | pass | 0.0 % / 0.2 % | 148 % | 35 | fail |
+| 128 | 0.3 | 2 | 2.90 | 2.86 | unreachable | 0.0 % / 2.1 % | 174 % | 3 | fail |
+| 128 | 0.5 | 2 | 4.04 | 4.00 | unreachable | 0.1 % / 1.3 % | 245 % | 4 | fail |
+| 128 | 0.8 | 2 | 9.47 | 10.00 | unreachable | 3.6 % / 0.5 % | 136 % | 5 | fail |
+| 128 | 1.0 | 2 | 42.31 | none | **fail** | 6.7 % / 3.1 % | 154 % | 17 | fail |
+| 128 | 1.4 | 2 | 128.12 | none | pass | 0.2 % / 0.1 % | 66 % | 63 | fail |
+| 128 | 2.0 | 2 | 127.98 | none | pass | 1.3 % / 0.2 % | 210 % | 89 | fail |
+| 128 | 3.0 | 2 | 128.05 | none | pass | 1.0 % / 0.4 % | 120 % | 132 | fail |
+| 8 | 0.3 | 4 | 2.93 | 2.86 | unreachable | 0.0 % / 15.8 % | 203 % | 3 | fail |
+| 8 | 0.5 | 4 | 4.00 | 4.00 | unreachable | 0.2 % / 4.2 % | 318 % | 4 | fail |
+| 8 | 0.8 | 4 | 7.87 | 10.00 | pass | 3.4 % / 5.1 % | 178 % | 5 | fail |
+| 8 | 1.0 | 4 | 7.97 | none | pass | 5.4 % / 4.9 % | 478 % | 6 | fail |
+| 8 | 1.4 | 4 | 8.03 | none | pass | 4.1 % / 3.8 % | 458 % | 7 | fail |
+| 8 | 2.0 | 4 | 8.04 | none | pass | 1.8 % / 3.1 % | 432 % | 8 | fail |
+| 8 | 3.0 | 4 | 7.98 | none | pass | 1.1 % / 3.8 % | 160 % | 11 | fail |
+| 32 | 0.3 | 4 | 2.96 | 2.86 | unreachable | 0.4 % / 4.5 % | 198 % | 3 | fail |
+| 32 | 0.5 | 4 | 3.94 | 4.00 | unreachable | 0.1 % / 3.3 % | 192 % | 3 | fail |
+| 32 | 0.8 | 4 | 10.09 | 10.00 | unreachable | 0.2 % / 1.3 % | 156 % | 6 | fail |
+| 32 | 1.0 | 4 | 31.80 | none | pass | 2.9 % / 1.9 % | 86 % | 14 | fail |
+| 32 | 1.4 | 4 | 31.84 | none | pass | 2.3 % / 0.8 % | 195 % | 18 | fail |
+| 32 | 2.0 | 4 | 31.95 | none | pass | 3.9 % / 1.5 % | 306 % | 24 | fail |
+| 32 | 3.0 | 4 | 32.02 | none | pass | 0.5 % / 0.3 % | 78 % | 35 | fail |
+| 128 | 0.3 | 4 | 2.85 | 2.86 | unreachable | 0.3 % / 13.8 % | 156 % | 3 | fail |
+| 128 | 0.5 | 4 | 4.00 | 4.00 | unreachable | 0.1 % / 4.5 % | 271 % | 4 | fail |
+| 128 | 0.8 | 4 | 10.09 | 10.00 | unreachable | 0.0 % / 5.1 % | 170 % | 6 | fail |
+| 128 | 1.0 | 4 | 91.16 | none | **fail** | 3.4 % / 1.1 % | 295 % | 33 | fail |
+| 128 | 1.4 | 4 | 127.85 | none | pass | 4.1 % / 0.7 % | 235 % | 63 | fail |
+| 128 | 2.0 | 4 | 127.85 | none | pass | 9.2 % / 0.8 % | 220 % | 89 | fail |
+| 128 | 3.0 | 4 | 128.00 | none | pass | 16.9 % / 11.5 % | 52 % | 133 | fail |
 
 No point passes every check. The loss-rate ratio is met at every reachable
-point but target 128 at mix 1, the flow share error misses at every point, and
-the class spread misses at three points with 4 delay classes. The causes are
-in `doc/known_issues.rst`. A few unreachable points measure up to 4 % above
-their bound, which holds for the long run only, because the packets that are
-buffered when the window opens are counted when they leave but not as
-offered. The full grid took 89 minutes on two jobs of a
-shared 8-core machine, after 20 minutes of building.
+point but target 128 at mix 1, the flow share error misses at every point (52 %
+to 478 %), and the class spread misses at three points with 4 delay classes.
+The causes are in `doc/known_issues.rst`. A few unreachable points measure up
+to 4 % above their bound, which holds for the long run only, because the
+packets that are buffered when the window opens are counted when they leave
+but not as offered. `make loss` was stopped after its first 12 points, and
+the other 30 lines of `dv/tests/cases/loss_grid.txt` were run by
+`dv/run_regress.sh` with three jobs (12 minutes on a shared 8-core machine),
+on the same RTL.
+
 ## Known issues
 
 See `doc/known_issues.rst`.
