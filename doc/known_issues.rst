@@ -121,6 +121,13 @@ Verification
   12 to 14 s, but a build of the new head window alone was not timed. The 8-core run of this release used 249
   minutes of user CPU time, so a two-core run is expected to take well over
   the 71 minutes of the previous release and may come close to 120 minutes.
+  Much of the build time is one C++ function of about 173,000 lines, the
+  testbench's process that selects and runs the test, into which Verilator
+  inlines every test task. GCC takes over 20 minutes on it in each build of
+  the testbench. Running each test in a process of its own was tried: the
+  build then took under two minutes, but the random stimulus of a seed
+  changed although the test process took over the random state of the
+  selection process, so the change was not kept.
 * The conservation proof is bounded at 34 cycles, which reaches only the
   first packets that leave the block. k-induction does not converge. Full
   discards are not reached at that size, because the full mark lies below
