@@ -123,8 +123,8 @@ Verification
   the 71 minutes of the previous release and may come close to 120 minutes.
   Much of the build time is one C++ function of about 173,000 lines, the
   testbench's process that selects and runs the test, into which Verilator
-  inlines every test task. GCC takes over 20 minutes on it in each build of
-  the testbench. Running each test in a process of its own was tried: the
+  inlines every test task. GCC took about 15 minutes of CPU time on it in
+  each build of the testbench for ``make long``. Running each test in a process of its own was tried: the
   build then took under two minutes, but the random stimulus of a seed
   changed although the test process took over the random state of the
   selection process, so the change was not kept.
