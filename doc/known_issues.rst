@@ -132,10 +132,11 @@ Verification
   first packets that leave the block. k-induction does not converge. Full
   discards are not reached at that size, because the full mark lies below
   zero cells.
-* ``make long`` has not been run on its current list, in which each of the
-  20 acceptance seeds sends 200,000 packets after the last of three resets
-  under traffic. The last complete run (20 of 20 passing) used the list and
-  the RTL of an earlier release.
+* ``make long`` was run on this release for its 20 acceptance seeds only
+  (all 20 pass). Its 10 further seeds without resets and the lines of
+  ``dv/tests/cases/params.txt`` were not run on this RTL. The mixed
+  parameter ends last passed (16 of 16) on the RTL before two lists per
+  bucket and the head window written per entry.
 
 Sign-off
 --------
