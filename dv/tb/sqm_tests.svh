@@ -268,7 +268,7 @@ task automatic basic_setup(int unsigned flows, int unsigned max_bound);
 endtask
 
 // One class, hand-computed order, then random traffic with the MAC always ready
-task automatic test_one_class();
+task automatic test_one_class();  /*verilator no_inline_task*/
   int unsigned expected[$];
   string seen_text;
   wait_init();
@@ -330,7 +330,7 @@ task automatic test_one_class();
   finish_test();
 endtask
 
-task automatic test_all_classes();
+task automatic test_all_classes();  /*verilator no_inline_task*/
   int unsigned value;
   basic_setup(flow_count, 20000);
   u_fabric.load_percent = 80 + $urandom % 80;
@@ -357,7 +357,7 @@ task automatic test_all_classes();
   finish_test();
 endtask
 
-task automatic test_overload();
+task automatic test_overload();  /*verilator no_inline_task*/
   basic_setup(48, 50000);
   write_ok(ADDR_THRESHOLD, NUM_CELLS / 8 + $urandom % (NUM_CELLS / 2));
   write_ok(ADDR_TARGET_RATIO, 32'h100 + $urandom % 32'h8000);
@@ -382,7 +382,7 @@ task automatic test_overload();
   finish_test();
 endtask
 
-task automatic test_invalid();
+task automatic test_invalid();  /*verilator no_inline_task*/
   basic_setup(16, 5000);
   u_fabric.invalid_percent = 30;
   u_fabric.load_percent = 100;
@@ -403,7 +403,7 @@ task automatic test_invalid();
 endtask
 
 // Reset under traffic, then accesses at the end of the sweep, then traffic again
-task automatic test_reset();
+task automatic test_reset();  /*verilator no_inline_task*/
   logic [31:0] data;
   int unsigned flow;
   basic_setup(32, 20000);
@@ -465,7 +465,7 @@ task automatic test_reset();
 endtask
 
 // Cycle counter written near 2^32 and far ahead while packets wait
-task automatic test_due_wrap();
+task automatic test_due_wrap();  /*verilator no_inline_task*/
   basic_setup(24, 3000);
   u_fabric.load_percent = 120;
   random_stalls(1, 0);
@@ -487,7 +487,7 @@ task automatic test_due_wrap();
 endtask
 
 // Register map, reset values and every refused write
-task automatic test_registers();
+task automatic test_registers();  /*verilator no_inline_task*/
   logic [31:0] data;
   int unsigned busy_flow;
 
@@ -601,7 +601,7 @@ endtask
 // Weights, classes, enables and delay bounds changed under traffic. Flow-table
 // writes take effect at an exact cycle, so only the delay bound is written
 // with the fabric held off.
-task automatic test_config_change();
+task automatic test_config_change();  /*verilator no_inline_task*/
   int unsigned flow;
   int unsigned index;
   int unsigned class_id;
@@ -689,7 +689,7 @@ task automatic fill_to(int unsigned target, int unsigned flow_a, int unsigned fl
 endtask
 
 // Occupancy brought exactly to the full mark, a jumbo on top, then exactly full
-task automatic test_full_mark();
+task automatic test_full_mark();  /*verilator no_inline_task*/
   int unsigned flow_low;
   int unsigned flow_high;
   int unsigned full_mark;
@@ -747,7 +747,7 @@ task automatic test_full_mark();
 endtask
 
 // A previous finish is used again once the class epoch has wrapped to its value
-task automatic test_epoch_wrap();
+task automatic test_epoch_wrap();  /*verilator no_inline_task*/
   int unsigned flow_a;
   int unsigned flow_b;
   int unsigned flow_c;
@@ -819,7 +819,7 @@ task automatic test_epoch_wrap();
 endtask
 
 // Reads of unmapped addresses return zero with PSLVERR and set ERROR
-task automatic test_unmapped_read();
+task automatic test_unmapped_read();  /*verilator no_inline_task*/
   logic [31:0] data;
   bit slverr;
   logic [17:0] addresses[$];

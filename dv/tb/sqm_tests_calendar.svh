@@ -38,7 +38,7 @@ task automatic halves_setup(output int unsigned filler);
 endtask
 
 // Both halves of bucket 1 filled behind a full head window, then drained
-task automatic test_halves_drain();
+task automatic test_halves_drain();  /*verilator no_inline_task*/
   int unsigned filler;
   int unsigned head_flows[$];
   int unsigned lower_flows[$];
@@ -126,7 +126,7 @@ task automatic test_halves_drain();
 endtask
 
 // The lower half of bucket 1 empties while the upper half still holds a flow
-task automatic test_halves_one_empty();
+task automatic test_halves_one_empty();  /*verilator no_inline_task*/
   int unsigned filler;
   int unsigned head_flows[$];
   int unsigned lower_flows[3];
@@ -190,7 +190,7 @@ endtask
 // Many flows of one class at full load, spread over more buckets than the
 // window holds, with on-off arrivals, so that new heads and restamps land
 // behind the window's last entry while the walker searches beyond it
-task automatic test_window_insert_behind();
+task automatic test_window_insert_behind();  /*verilator no_inline_task*/
   int unsigned flow;
   int unsigned weight;
   int unsigned flows;
@@ -223,7 +223,7 @@ endtask
 
 // Flows that hold one packet at a time, each in a bucket of its own, served
 // every slot, so that removals clear buckets while the walker searches
-task automatic test_bucket_clear_search();
+task automatic test_bucket_clear_search();  /*verilator no_inline_task*/
   int unsigned flow;
   int unsigned flows;
   wait_init();

@@ -125,7 +125,7 @@ always @(negedge clk) begin
 end
 
 // A flow that emptied its class 4095 times starts level with a fresh flow
-task automatic test_restart_prev_finish();
+task automatic test_restart_prev_finish();  /*verilator no_inline_task*/
   int unsigned flow_a;
   int unsigned flow_b;
   int unsigned flow_filler;
@@ -194,7 +194,7 @@ task automatic test_restart_prev_finish();
 endtask
 
 // An idle flow moves class, refills within one bucket, is disabled and enabled again
-task automatic test_class_move();
+task automatic test_class_move();  /*verilator no_inline_task*/
   int unsigned flow_x;
   int unsigned flow_y;
   int unsigned flow_z;
@@ -289,7 +289,7 @@ task automatic test_class_move();
 endtask
 
 // A delay bound written while its class holds packets
-task automatic test_bound_change();
+task automatic test_bound_change();  /*verilator no_inline_task*/
   int unsigned flow_a;
   int unsigned flow_b;
   int unsigned flow_c;
@@ -345,7 +345,7 @@ task automatic test_bound_change();
 endtask
 
 // A jumbo frame on top of occupancy just below, at and just above the edge
-task automatic test_full_mark_jumbo();
+task automatic test_full_mark_jumbo();  /*verilator no_inline_task*/
   int unsigned flow_low;
   int unsigned flow_high;
   int unsigned flow_filler;
@@ -399,7 +399,7 @@ task automatic test_full_mark_jumbo();
 endtask
 
 // Departures every slot carry occupancy above the mark and back
-task automatic test_mark_recovers();
+task automatic test_mark_recovers();  /*verilator no_inline_task*/
   int unsigned flow_small;
   int unsigned flow_high_a;
   int unsigned flow_high_b;
@@ -465,7 +465,7 @@ task automatic test_mark_recovers();
 endtask
 
 // Full discard as a low packet enters an empty class, then departures and pushouts back to back
-task automatic test_same_packet();
+task automatic test_same_packet();  /*verilator no_inline_task*/
   int unsigned flow_low;
   int unsigned flow_high_a;
   int unsigned flow_high_b;
@@ -546,7 +546,7 @@ task automatic test_same_packet();
 endtask
 
 // Discards that want low priority with no low-priority packet buffered
-task automatic test_no_low_packet();
+task automatic test_no_low_packet();  /*verilator no_inline_task*/
   int unsigned flow_low;
   int unsigned flow_high_a;
   int unsigned flow_high_b;
@@ -624,7 +624,7 @@ task automatic test_no_low_packet();
 endtask
 
 // The last discard credit goes to an invalid descriptor, not to a due pushout
-task automatic test_invalid_last_credit();
+task automatic test_invalid_last_credit();  /*verilator no_inline_task*/
   int unsigned flow_low;
   int unsigned flow_high;
   int unsigned flow_filler;
@@ -684,7 +684,7 @@ task automatic test_invalid_last_credit();
 endtask
 
 // One backlogged flow, one enqueue every two cycles, MAC always ready
-task automatic test_lone_flow_rate();
+task automatic test_lone_flow_rate();  /*verilator no_inline_task*/
   int unsigned flow;
   int unsigned start_tx;
   int unsigned start_decided;
@@ -730,7 +730,7 @@ task automatic test_lone_flow_rate();
 endtask
 
 // Flows in buckets of their own in every class, one removal per slot
-task automatic test_one_flow_per_bucket();
+task automatic test_one_flow_per_bucket();  /*verilator no_inline_task*/
   int unsigned per_class;
   int unsigned flow_total;
   int unsigned weight;
@@ -828,7 +828,7 @@ always @(negedge clk) begin
 end
 
 // Both halves of one bucket filled behind a full window, then drained
-task automatic test_bucket_halves();
+task automatic test_bucket_halves();  /*verilator no_inline_task*/
   int unsigned ahead[$];
   int unsigned lower[$];
   int unsigned upper[$];
@@ -897,7 +897,7 @@ task automatic test_bucket_halves();
 endtask
 
 // Many flows and their restamps in one bucket
-task automatic test_many_flows_bucket();
+task automatic test_many_flows_bucket();  /*verilator no_inline_task*/
   int unsigned flows[$];
   int unsigned flow_filler;
   int unsigned bucket_count;

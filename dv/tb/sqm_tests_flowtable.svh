@@ -93,7 +93,7 @@ task automatic wait_table_cycle(longint target);
 endtask
 
 // Flow-table reads and writes every 1000 cycles under 64-byte overload
-task automatic test_flow_table_load();
+task automatic test_flow_table_load();  /*verilator no_inline_task*/
   int unsigned accesses;
   int unsigned reads;
   int unsigned writes;
@@ -243,7 +243,7 @@ task automatic first_cycle_round(bit write, int unsigned flow, int unsigned othe
             "first enqueue transfer in cycle %0d, not %0d", table_first_enqueue, INIT_CYCLES));
 endtask
 
-task automatic test_flow_table_first_cycle();
+task automatic test_flow_table_first_cycle();  /*verilator no_inline_task*/
   int unsigned flow;
   int unsigned other_flow;
   logic [31:0] data;
@@ -539,7 +539,7 @@ task automatic waiting_boundary(int unsigned kind, int unsigned offset);
 endtask
 
 // Class change, disable or weight change of a flow with a descriptor waiting
-task automatic test_waiting(int unsigned kind);
+task automatic test_waiting(int unsigned kind);  /*verilator no_inline_task*/
   wait_init();
   write_ok(ADDR_CTRL, 1);
   write_ok(ADDR_BUCKET_SHIFT, 14);

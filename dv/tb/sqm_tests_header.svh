@@ -276,7 +276,7 @@ task automatic check_header_flow(int unsigned flow, int unsigned class_id, int u
             ));
 endtask
 
-task automatic test_register_header();
+task automatic test_register_header();  /*verilator no_inline_task*/
   logic [31:0] data;
   int unsigned flows[$];
   int unsigned classes[$];

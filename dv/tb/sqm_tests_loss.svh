@@ -98,7 +98,7 @@ task automatic loss_setup_flows(real mix);
 endtask
 
 // Two-to-one overload at one target ratio and low-to-high mix
-task automatic test_loss_ratio();
+task automatic test_loss_ratio();  /*verilator no_inline_task*/
   int unsigned target;
   int unsigned mix_percent;
   int unsigned high_goal;

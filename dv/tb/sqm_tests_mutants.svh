@@ -1,7 +1,7 @@
 // Slushy-QM tests for surviving mutants
 
 // Lower a bucket shift once the class has no enabled flow left
-task automatic test_shift_after_disable();
+task automatic test_shift_after_disable();  /*verilator no_inline_task*/
   int unsigned flow_a;
   int unsigned flow_b;
   logic [31:0] data;

@@ -99,7 +99,7 @@ task automatic check_first_cycle(int unsigned kind, bit slverr);
 endtask
 
 // Resets under traffic, each followed by an access in its first cycle
-task automatic test_reset_first_cycle();
+task automatic test_reset_first_cycle();  /*verilator no_inline_task*/
   int unsigned rounds;
   int unsigned kind;
   int unsigned flow;

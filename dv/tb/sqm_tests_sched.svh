@@ -276,7 +276,7 @@ function automatic int unsigned shift_for(longint weight);
 endfunction
 
 // 64 flows of one class, rates spanning 1:1000, checked on every removal
-task automatic test_fairness();
+task automatic test_fairness();  /*verilator no_inline_task*/
   longint weights[FAIR_FLOWS];
   longint slowest;
   longint fastest;
@@ -392,7 +392,7 @@ endtask
 // Two flows of one class leave in insertion order within a bucket. I sends
 // large packets and then small ones, J small and then large, so each in turn
 // leaves a bucket early and waits a whole bucket for the other.
-task automatic test_fairness_bucket_order();
+task automatic test_fairness_bucket_order();  /*verilator no_inline_task*/
   int unsigned flow_x;
   int unsigned flow_i;
   int unsigned flow_j;
@@ -479,7 +479,7 @@ task automatic test_fairness_bucket_order();
 endtask
 
 // 64-byte enqueues every two cycles against a MAC at 148.8 Mpps, buffer full
-task automatic test_rate_pushout();
+task automatic test_rate_pushout();  /*verilator no_inline_task*/
   int unsigned flow;
   int unsigned flow_total;
   longint window;
@@ -583,7 +583,7 @@ task automatic test_rate_pushout();
 endtask
 
 // A class empties by departure and a new flow arrives at gaps around that slot
-task automatic test_restart_arrival();
+task automatic test_restart_arrival();  /*verilator no_inline_task*/
   int unsigned flow_a;
   int unsigned flow_b;
   int unsigned flow_c;
@@ -626,7 +626,7 @@ task automatic test_restart_arrival();
 endtask
 
 // Full discard due in the slot that admits the first packet of an empty class
-task automatic test_empty_class_discard();
+task automatic test_empty_class_discard();  /*verilator no_inline_task*/
   int unsigned flows[4];
   int unsigned flow_filler;
   int unsigned target;
@@ -681,7 +681,7 @@ task automatic test_empty_class_discard();
 endtask
 
 // A pushout empties a class while a new flow of the class arrives around it
-task automatic test_pushout_restart();
+task automatic test_pushout_restart();  /*verilator no_inline_task*/
   int unsigned flow_a;
   int unsigned flow_b;
   int unsigned flow_high_a;
@@ -738,7 +738,7 @@ task automatic test_pushout_restart();
 endtask
 
 // Removals of a lone flow with its buffer above the mark and a briefly stalled MAC
-task automatic test_lone_flow_pushout();
+task automatic test_lone_flow_pushout();  /*verilator no_inline_task*/
   int unsigned flow;
   int unsigned seen_tx;
   int unsigned seen_disc;
@@ -812,7 +812,7 @@ task automatic test_lone_flow_pushout();
   finish_test();
 endtask
 
-task automatic run_sched_test(string name);
+task automatic run_sched_test(string name);  /*verilator no_inline_task*/
   case (name)
     "fairness": test_fairness();
     "fairness_bucket_order": test_fairness_bucket_order();

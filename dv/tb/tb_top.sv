@@ -10,6 +10,11 @@
 /* verilator lint_off PROCASSINIT */
 /* verilator lint_off MULTIDRIVEN */
 /* verilator lint_off UNUSEDSIGNAL */
+// Each test task is compiled as a function of its own, because inlined into
+// the selection process the tests made one C++ function that took GCC about
+// 15 minutes per build. The tests drive testbench variables only, which the
+// scheduler samples at clock edges, so Verilator's IMPURE warning is waived.
+/* verilator lint_off IMPURE */
 
 module tb_top
   import sqm_tb_pkg::*;
