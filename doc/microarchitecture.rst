@@ -515,13 +515,20 @@ these results:
 * The first insert goes behind the last entry that sorts before it, found as a
   thermometer over the compare results. The second insert is placed the same
   way on the window that the first one leaves, using the compare of the two
-  inserts, so the order of the two needs no second level of compares.
+  inserts, so the order of the two needs no second level of compares. Each
+  insert is placed by its own ``sqm_head_window_insert``.
 * The one-hot slot of each insert gives every entry its source and the bucket
   link and last flag that it takes from a neighbour.
 * The walker state (lister, queued buckets, scanner) is updated by a small
   state machine that carries each position together with its compare results.
   A scan start set in the slot lies after an insert exactly when its base
   position does not lie before it, so no compare follows the increment.
+
+``sqm_head_window_plan`` holds the walker state and plans the slot: it removes
+the head, restarts an emptied class, appends the fetched entry, advances the
+walker, runs both inserts and hands every entry its source, link and last flag.
+``sqm_head_window`` holds the entries and forms the head's next finish time
+and the head that stands after the cycle.
 
 An insert's table writes are issued in the slot after its insert, the first
 insert in phase A and the second in phase B. The flow stamped in the last slot

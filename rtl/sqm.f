@@ -18,6 +18,8 @@ sqm_queue_mem.sv
 sqm_virtual_time.sv
 sqm_edd.sv
 sqm_head_window_entry.sv
+sqm_head_window_insert.sv
+sqm_head_window_plan.sv
 sqm_head_window.sv
 sqm_walker.sv
 sqm_departure_tx.sv

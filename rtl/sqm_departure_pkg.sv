@@ -146,6 +146,43 @@ package sqm_departure_pkg;
     SCAN_FLIGHT  = 2'd2
   } scan_state_e;
 
+  // Position with its successor and its order against the two inserts of the cycle
+  typedef struct packed {
+    position_t  position;
+    position_t  following;
+    logic       has_following;
+    logic [1:0] below;
+    logic [1:0] above;
+    logic [1:0] same;
+  } mark_t;
+
+  // Head window slot as the inserts see it, without its source
+  typedef struct packed {
+    logic           valid;
+    flow_id_t flow;
+    flow_id_t       link;
+    logic           is_last;
+    logic           late;
+    mark_t          mark;
+  } window_slot_t;
+
+  // Walker state with marked positions
+  typedef struct packed {
+    logic        lister_valid;
+    flow_id_t    lister_flow;
+    mark_t       lister;
+    logic [1:0]  queue_count;
+    mark_t       queue_0;
+    flow_id_t    queue_first_0;
+    mark_t       queue_1;
+    flow_id_t    queue_first_1;
+    scan_state_e scan;
+    position_t   scan_start;
+    logic [1:0]  start_after;
+    logic        result_pending;
+    mark_t       result;
+  } walk_t;
+
   // Zone, bucket and half of a finish time. The half is the bit below the
   // bucket index, and a shift of zero has only the lower half.
   function automatic position_t position_of(input finish_t finish, input shift_t shift,
@@ -158,6 +195,38 @@ package sqm_departure_pkg;
     position.bucket = bucket_t'(shifted[BUCKET_MAX_W:1] & bucket_t'((1 << bucket_w) - 1));
     position.zone   = shifted[bucket_w+1];
     return position;
+  endfunction
+
+  // Point the scanner after a position. The new start lies after an insert exactly when the
+  // position does not lie before it, because the successor is the next position in zone order.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic walk_t scan_after(input walk_t walk, input mark_t mark);
+    walk_t result;
+    result             = walk;
+    result.scan_start  = mark.following;
+    result.start_after = ~mark.below;
+    result.scan        = mark.has_following ? SCAN_PENDING : SCAN_END;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Last position held or found so far
+  function automatic logic last_known(input logic held, input mark_t held_mark,
+                                      input logic lister_valid, input mark_t lister_mark,
+                                      input logic [1:0] queue_count, input mark_t queue_0,
+                                      input mark_t queue_1, output mark_t mark);
+    logic known;
+    known = held || lister_valid || (queue_count != '0);
+    mark  = held_mark;
+    if (lister_valid) begin
+      mark = lister_mark;
+    end
+    if (queue_count == 2'd1) begin
+      mark = queue_0;
+    end else if (queue_count == 2'd2) begin
+      mark = queue_1;
+    end
+    return known;
   endfunction
 
 endpackage

@@ -229,7 +229,7 @@ module sqm_cover_points
       weight_change_held[c] = 1'b0;
       product_refresh[c]    = 1'b0;
       for (int i = 0; i < HEAD_WINDOW_DEPTH; i++) begin
-        if (i_weight_valid && (i < int'(u_departure.g_window[c].u_window.state_r.count)) &&
+        if (i_weight_valid && (i < int'(u_departure.g_window[c].u_window.o_count)) &&
             (u_departure.g_window[c].u_window.entries_r[i].flow == i_weight_flow)) begin
           weight_change_held[c] = 1'b1;
           if (u_departure.g_window[c].u_window.entries_r[i].next_valid) begin
@@ -275,7 +275,8 @@ module sqm_cover_points
         due = u_departure.u_edd.i_insert_due[1];
       end
       if (u_departure.u_edd.i_load && u_departure.u_edd.i_head_valid_next[c] &&
-          (due < u_departure.u_edd.i_now_next) && (u_departure.u_edd.key_next[c] > 0)) begin
+          (due < u_departure.u_edd.i_now_next) &&
+          (u_departure.u_edd.key_next[c] > 0)) begin
         due_wrapped = 1'b1;
       end
     end

@@ -32,6 +32,8 @@ prep -top conservation_proof
 ../../rtl/sqm_virtual_time.sv
 ../../rtl/sqm_edd.sv
 ../../rtl/sqm_head_window_entry.sv
+../../rtl/sqm_head_window_insert.sv
+../../rtl/sqm_head_window_plan.sv
 ../../rtl/sqm_head_window.sv
 ../../rtl/sqm_walker.sv
 ../../rtl/sqm_departure_tx.sv

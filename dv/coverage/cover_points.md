@@ -9,8 +9,8 @@ is bound into `sqm_top` by the coverage build only and counted by Verilator's
 `--coverage-user`. A file and a code fragment mean the taken arm of the `if`
 on the one RTL line that contains the fragment, counted by line and branch
 coverage. Internal decisions of the head window are made on local variables
-of one `always_comb` block, which a cover property cannot see, so they use
-the second form.
+of `always_comb` blocks, which a cover property cannot see, so they use the
+second form.
 
 ## Admission and discards
 
@@ -42,14 +42,14 @@ the second form.
 | `cp_restart_by_departure` | a departure empties its class, which restarts | cover property |
 | `cp_restart_by_pushout` | a pushout empties its class, which restarts | cover property |
 | `cp_epoch_wrap` | the epoch of a class wraps | cover property |
-| `cp_zone_flip_reissue` | the walker state is revisited after a zone flip | rtl/sqm_head_window.sv `if (i_zone_flip && !i_restart) begin` |
-| `cp_insert_before_frontier` | an insert lands inside the head window | rtl/sqm_head_window.sv `if (in_window) begin` |
-| `cp_insert_into_held_bucket` | an insert joins the bucket of the window entry before it | rtl/sqm_head_window.sv `if (ahead_slot.mark.same[n]) begin` |
-| `cp_insert_all_held` | an insert arrives while every other flow of the class is held | rtl/sqm_head_window.sv `end else if (inserting && all_held) begin` |
-| `cp_append_behind_held_tail` | an insert is appended behind the held tail of its bucket | rtl/sqm_head_window.sv `end else if (inserting && behind_tail) begin` |
-| `cp_fetch_cancel` | an insert before the found buckets cancels the walker's queue | rtl/sqm_head_window.sv `end else if (previous.below[n]) begin` |
-| `cp_search_missed_insert` | an insert lands behind the window where the search has already passed | rtl/sqm_head_window.sv `if ((walk.scan == SCAN_END)` |
-| `cp_window_overflow` | an insert into a full window pushes its last entry out | rtl/sqm_head_window.sv `if (overflow) begin` |
+| `cp_zone_flip_reissue` | the walker state is revisited after a zone flip | rtl/sqm_head_window_plan.sv `if (i_zone_flip && !i_restart) begin` |
+| `cp_insert_before_frontier` | an insert lands inside the head window | rtl/sqm_head_window_insert.sv `if (in_window) begin` |
+| `cp_insert_into_held_bucket` | an insert joins the bucket of the window entry before it | rtl/sqm_head_window_insert.sv `if (ahead_slot.mark.same[INDEX]) begin` |
+| `cp_insert_all_held` | an insert arrives while every other flow of the class is held | rtl/sqm_head_window_insert.sv `end else if (i_inserting && all_held) begin` |
+| `cp_append_behind_held_tail` | an insert is appended behind the held tail of its bucket | rtl/sqm_head_window_insert.sv `end else if (i_inserting && behind_tail) begin` |
+| `cp_fetch_cancel` | an insert before the found buckets cancels the walker's queue | rtl/sqm_head_window_insert.sv `end else if (previous.below[INDEX]) begin` |
+| `cp_search_missed_insert` | an insert lands behind the window where the search has already passed | rtl/sqm_head_window_insert.sv `if ((walk.scan == SCAN_END)` |
+| `cp_window_overflow` | an insert into a full window pushes its last entry out | rtl/sqm_head_window_insert.sv `if (overflow) begin` |
 | `cp_weight_change_held` | a weight write reaches a flow held in a head window | cover property |
 | `cp_product_refresh` | a weight write reaches a held flow whose next packet already carries its product, which it keeps | cover property |
 | `cp_search_clear_race` | a search reads a bitmap word whose bucket is cleared in the same cycle | rtl/sqm_calendar.sv `if (clear_restore) begin` |

@@ -21,8 +21,9 @@ is a one-line change to one RTL line. It is applied to a copy of the source tree
 The tools find the line of a row as the occurrence of its old text, compared exactly after the
 indentation, that is nearest to the recorded line, and they write the line found back into the
 table. A row therefore follows its line when the file is edited above it. A row has lost its line
-only when its old text no longer occurs in its file, or the file no longer exists. A line that
-moved with its module into another file counts as lost.
+only when its old text no longer occurs in its file, or the file no longer exists. The tools search
+the row's own file only, so when a module is split and a line moves into another file, the row's
+file and line are changed to the line's new place in the same commit. Such a row keeps its line.
 
 A control line is a condition (`if`), or an assignment of a state, of a one-bit decision or of a
 comparison. Every other line is datapath. Half of the rows of the table are control lines.
