@@ -65,9 +65,9 @@ Design
   lose 128 of every 129 packets there, so they are often without a head when
   a full discard wants low priority, and the discard falls back to high
   priority.
-* ``sqm_departure.sv`` (about 700 lines that are neither blank nor
-  comments), ``sqm_calendar.sv`` (about 630) and ``sqm_top.sv`` (about 690)
-  are longer than the 600 lines of logic after which a module is split.
+* ``sqm_calendar.sv`` (about 630 lines that are neither blank nor comments)
+  and ``sqm_top.sv`` (about 690) are longer than the 600 lines of logic after
+  which a module is split.
 * The calendar bitmaps are flip-flops (about 135,000 bits at full size, one
   for each half of a bucket), which makes the block far larger than the
   40,000 cells that the layout flow takes whole.

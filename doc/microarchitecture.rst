@@ -28,9 +28,12 @@ Units
      - every table in RAM behind the wrappers, write-to-read forwarding,
        free-descriptor list, initialization sweep, slot phase
    * - ``sqm_departure``
-     - decision of the slot, per-class head windows (``sqm_head_window``),
-       EDD choice (``sqm_edd``), transmit queue and credits
-       (``sqm_departure_tx``), table reads
+     - registered decision of the slot, table reads, transmit queue and
+       credits (``sqm_departure_tx``)
+   * - ``sqm_departure_heads``
+     - per-class head windows (``sqm_head_window``), EDD choice
+       (``sqm_edd``), choice of the removal, step-1 results, prefetch of the
+       removed head's next packets
    * - ``sqm_departure_fetch``
      - walker fetches and calendar searches, descriptor data of fetched
        entries, next finish times of fetched entries and appends

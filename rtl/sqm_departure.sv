@@ -170,322 +170,163 @@ module sqm_departure
     output logic         [NUM_CLASSES-1:0] o_class_nonempty
 );
 
-  localparam int unsigned WINDOW_COUNT_W = $clog2(HEAD_WINDOW_DEPTH + 1);
   localparam int unsigned CLASS_COUNT_W = FLOW_W + 1;
-  localparam int unsigned REL_W = BUCKET_W + 2;
 
-  typedef logic [REL_W-1:0] rel_t;
   typedef logic [CLASS_COUNT_W-1:0] class_count_t;
 
-  logic                               phase_a;
-  logic                               phase_b;
+  logic          phase_a;
+  logic          phase_b;
 
-  // Head windows
-  logic                               fetch_req           [NUM_CLASSES];
-  flow_id_t                           fetch_flow          [NUM_CLASSES];
-  position_t                          fetch_position      [NUM_CLASSES];
-  logic                               fetch_valid         [NUM_CLASSES];
-  logic                               search_req          [NUM_CLASSES];
-  position_t                          search_start        [NUM_CLASSES];
-  logic                               search_grant        [NUM_CLASSES];
-  logic                               result_valid        [NUM_CLASSES];
-  logic                               result_accept       [NUM_CLASSES];
-  logic                               first_valid         [NUM_CLASSES];
-  logic                               fill_valid          [NUM_CLASSES];
-  logic                               after_fill_valid    [NUM_CLASSES];
-  after_fill_t                        after_fill;
-  logic                               finish_valid        [NUM_CLASSES];
-  next_finish_t                       finish_write;
-  logic                               place_valid         [NUM_CLASSES] [2];
-  chain_t                             place_write         [          2];
-  finish_t                            chain_finish        [NUM_CLASSES];
-  position_t                          chain_position      [NUM_CLASSES];
-  logic                               append_hit          [NUM_CLASSES];
-  finish_t                            append_base         [NUM_CLASSES];
-  logic                               remove              [NUM_CLASSES];
-  logic                               restart             [NUM_CLASSES];
-  logic                               insert_valid        [NUM_CLASSES] [2];
-  window_entry_t                      insert_entry        [          2];
-  logic                               append_valid        [NUM_CLASSES];
-  append_t                            append;
-  logic                               head_valid          [NUM_CLASSES];
-  window_entry_t                      head                [NUM_CLASSES];
-  logic                               head_valid_next     [NUM_CLASSES];
-  logic          [               3:0] head_source         [NUM_CLASSES];
-  due_t                               head_due            [NUM_CLASSES];
-  due_t                               second_due          [NUM_CLASSES];
-  due_t                               insert_due          [          2];
-  logic                               key_valid           [NUM_CLASSES];
-  logic          [WINDOW_COUNT_W-1:0] window_count        [NUM_CLASSES];
-
-  // Phase A decision
-  logic                               edd_valid;
-  logic          [   NUM_CLASSES-1:0] edd_onehot;
-  class_id_t                          edd_class;
-  logic                               depart;
-  logic                               pushout;
-  logic                               removal;
-  class_id_t                          removal_class;
-  // Only some fields of the held entry and candidate are used here.
+  // Head windows and the phase A decision
+  logic          head_valid          [NUM_CLASSES];
+  window_entry_t head                [NUM_CLASSES];
+  finish_t       chain_finish        [NUM_CLASSES];
+  position_t     chain_position      [NUM_CLASSES];
+  logic          remove              [NUM_CLASSES];
+  logic          restart             [NUM_CLASSES];
+  window_entry_t insert_entry        [          2];
+  logic          append_valid        [NUM_CLASSES];
+  append_t       append;
+  logic          depart;
+  logic          pushout;
+  class_id_t     removal_class;
+  // Only the next packets of the removed head are read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  window_entry_t                      removal_head;
+  window_entry_t removal_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               removal_head_valid;
-  logic                               prefetch;
-  length_t                            departing_length;
-  logic                               departing_next;
-  class_count_t                       class_count_r       [NUM_CLASSES];
-  class_count_t                       window_flows        [NUM_CLASSES];
-  logic                               pending_valid;
-  class_id_t                          pending_class;
-  flow_id_t                           pending_flow;
+  logic          prefetch;
+  class_count_t  class_count_r       [NUM_CLASSES];
+  class_count_t  window_flows        [NUM_CLASSES];
+  logic          pending_valid;
+  class_id_t     pending_class;
+  flow_id_t      pending_flow;
 
-  logic                               fetch_any;
-  flow_id_t                           fetch_next_flow;
-  position_t                          fetch_next_position;
-  class_id_t                          fetch_class;
-  fetch_slot_t                        fetch_r;
-  class_id_t                          first_class_r;
-  position_t                          first_position_r;
-  position_t                          result_position;
-  fetch_t                             walker_fetch;
-  flow_id_t                           first_flow;
-  fill_t                              walker_fill;
+  logic          fetch_any;
+  flow_id_t      fetch_next_flow;
+  position_t     fetch_next_position;
+  class_id_t     fetch_class;
+  fetch_slot_t   fetch_r;
+  class_id_t     first_class_r;
+  position_t     first_position_r;
+  position_t     result_position;
+  fetch_t        walker_fetch;
+  flow_id_t      first_flow;
 
-  logic                               depart_r;
-  logic                               pushout_r;
-  class_id_t                          removal_class_r;
-  logic                               admit_r;
-  logic                               invalid_r;
-  logic                               threshold_r;
-  adm_cand_t                          cand_r;
-  logic                               tx_credit;
-  logic                               tx_entry_valid;
-  out_desc_t                          tx_entry;
+  logic          depart_r;
+  logic          pushout_r;
+  class_id_t     removal_class_r;
+  logic          admit_r;
+  logic          invalid_r;
+  logic          threshold_r;
+  adm_cand_t     cand_r;
+  logic          tx_credit;
+  logic          tx_entry_valid;
+  out_desc_t     tx_entry;
 
   // Phase B effects
-  logic                               victim_valid;
-  logic                               removed;
-  logic                               reuse;
-  desc_id_t                           alloc_desc;
-  logic                               append_done;
-  window_entry_t                      restamp_entry;
-  window_entry_t                      stamp_entry;
-  insert_t                            restamp_insert;
-  insert_t                            stamp_insert;
-  insert_t                            ins                 [          2];
-  logic                               removed_empties;
-  position_t                          removal_position;
-  flow_id_t                           removal_flow;
+  logic          victim_valid;
+  logic          removed;
+  logic          reuse;
+  desc_id_t      alloc_desc;
+  logic          append_done;
+  window_entry_t restamp_entry;
+  window_entry_t stamp_entry;
+  insert_t       restamp_insert;
+  insert_t       stamp_insert;
+  insert_t       ins                 [          2];
+  logic          removed_empties;
+  position_t     removal_position;
+  flow_id_t      removal_flow;
 
   assign phase_a = i_init_done && !i_slot_phase;
   assign phase_b = i_init_done && i_slot_phase;
-
-  // Head windows
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_window
-    sqm_head_window #(
-        .DEPTH           (HEAD_WINDOW_DEPTH),
-        .BUCKETS_PER_ZONE(BUCKETS_PER_ZONE)
-    ) u_window (
-        .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
-        .i_phase_a         (phase_a),
-        .i_phase_b         (phase_b),
-        .i_zone            (i_vt_zone[c]),
-        .i_zone_after      (i_vt_zone_after[c]),
-        .i_zone_flip       (i_vt_zone_flip[c]),
-        .o_fetch_req       (fetch_req[c]),
-        .o_fetch_flow      (fetch_flow[c]),
-        .o_fetch_position  (fetch_position[c]),
-        .i_fetch_valid     (fetch_valid[c]),
-        .i_fetch           (walker_fetch),
-        .o_search_req      (search_req[c]),
-        .o_search_start    (search_start[c]),
-        .i_search_grant    (search_grant[c]),
-        .i_result_valid    (result_valid[c]),
-        .i_result_found    (i_result_found),
-        .i_result_position (result_position),
-        .o_result_accept   (result_accept[c]),
-        .i_first_valid     (first_valid[c]),
-        .i_first_flow      (first_flow),
-        .i_fill_valid      (fill_valid[c]),
-        .i_fill            (walker_fill),
-        .i_after_fill_valid(after_fill_valid[c]),
-        .i_after_fill      (after_fill),
-        .i_finish_valid    (finish_valid[c]),
-        .i_finish          (finish_write),
-        .i_place_valid     (place_valid[c]),
-        .i_place           (place_write),
-        .i_bucket_shift    (i_bucket_shift[c]),
-        .i_cand_flow       (i_cand.flow),
-        .i_cand_product    (i_cand.product),
-        .o_chain_finish    (chain_finish[c]),
-        .o_chain_position  (chain_position[c]),
-        .o_append_hit      (append_hit[c]),
-        .o_append_base     (append_base[c]),
-        .i_remove          (remove[c]),
-        .i_restart         (restart[c]),
-        .i_flows           (window_flows[c]),
-        .i_insert_valid    (insert_valid[c]),
-        .i_insert          (insert_entry),
-        .i_append_valid    (append_valid[c]),
-        .i_append          (append),
-        .o_head_valid      (head_valid[c]),
-        .o_head            (head[c]),
-        .o_head_valid_next (head_valid_next[c]),
-        .o_head_source     (head_source[c]),
-        .o_second_due      (second_due[c]),
-        .o_count           (window_count[c])
-    );
-    assign o_head_visible[c] = key_valid[c];
-    assign o_head_cells[c]   = length_cells(head[c].length);
-  end
-
-  // Choose the departure by earliest due date
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      head_due[c] = head[c].due;
-    end
-    for (int n = 0; n < 2; n++) begin
-      insert_due[n] = insert_entry[n].due;
-    end
-  end
-
-  sqm_edd #(
-      .NUM_CLASSES(NUM_CLASSES)
-  ) u_edd (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_load           (phase_b),
-      .i_head_valid_next(head_valid_next),
-      .i_head_source    (head_source),
-      .i_head_due       (head_due),
-      .i_second_due     (second_due),
-      .i_insert_due     (insert_due),
-      .i_now_next       (i_cycle_next),
-      .o_head_valid     (key_valid),
-      .o_valid          (edd_valid),
-      .o_onehot         (edd_onehot),
-      .o_class          (edd_class)
-  );
-
-  assign depart = phase_a && tx_credit && edd_valid;
-  assign pushout = phase_a && i_discard_due;
-  assign removal = depart || pushout;
-  assign removal_class = depart ? edd_class : i_victim_class;
-
-  always_comb begin
-    removal_head       = '0;
-    removal_head_valid = 1'b0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (removal_class == class_id_t'(c)) begin
-        removal_head       = head[c];
-        removal_head_valid = head_valid[c];
-      end
-    end
-  end
-
-  // Step-1 removal, taken from the chosen head alone
-  always_comb begin
-    departing_length = '0;
-    departing_next   = 1'b0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (edd_class == class_id_t'(c)) begin
-        departing_length = head[c].length;
-        departing_next   = head[c].next_valid;
-      end
-    end
-  end
-
-  assign o_tx_credit    = tx_credit;
-  assign o_step1_valid  = depart;
-  assign o_step1_onehot = depart ? edd_onehot : '0;
-  assign o_step1_class  = edd_class;
-  assign o_step1_cells = length_cells(departing_length);
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      o_nonempty_after_step1[c] = (class_count_r[c] != '0);
-      if (depart && (edd_class == class_id_t'(c)) && (class_count_r[c] == class_count_t'(1)) &&
-          !departing_next) begin
-        o_nonempty_after_step1[c] = 1'b0;
-      end
-      o_class_nonempty[c] = (class_count_r[c] != '0);
-    end
-  end
-
-  assign o_invalid_take = phase_a && i_invalid_discard;
-  assign o_pushout_take = pushout;
-
-  // Walker fetches, calendar searches and next finish times
-  sqm_departure_fetch #(
+  // Head windows, their refill and the removal decision
+  sqm_departure_heads #(
       .NUM_CLASSES      (NUM_CLASSES),
       .BUCKETS_PER_ZONE (BUCKETS_PER_ZONE),
       .HEAD_WINDOW_DEPTH(HEAD_WINDOW_DEPTH),
       .SEARCH_TAG_W     (SEARCH_TAG_W)
-  ) u_fetch (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
-      .i_phase_a            (phase_a),
-      .i_phase_b            (phase_b),
-      .i_fetch_req          (fetch_req),
-      .i_fetch_flow         (fetch_flow),
-      .i_fetch_pos          (fetch_position),
-      .i_search_req         (search_req),
-      .i_search_start       (search_start),
-      .i_result_take        (result_accept),
-      .i_window_count       (window_count),
-      .i_zone               (i_vt_zone),
-      .i_bucket_shift       (i_bucket_shift),
-      .o_fetch              (fetch_r),
-      .o_fetch_valid        (fetch_valid),
-      .o_fetch_any          (fetch_any),
-      .o_fetch_class        (fetch_class),
-      .o_fetch_flow         (fetch_next_flow),
-      .o_fetch_position     (fetch_next_position),
-      .o_search_valid       (o_search_valid),
-      .o_search_class       (o_search_class),
-      .o_search_cur_zone    (o_search_cur_zone),
-      .o_search_start_zone  (o_search_start_zone),
-      .o_search_start_bucket(o_search_start_bucket),
-      .o_search_start_half  (o_search_start_half),
-      .o_search_tag         (o_search_tag),
-      .o_search_grant       (search_grant),
-      .i_result_valid       (i_result_valid),
-      .i_result_zone        (i_result_zone),
-      .i_result_bucket      (i_result_bucket),
-      .i_result_half        (i_result_half),
-      .i_result_tag         (i_result_tag),
-      .o_result_valid       (result_valid),
-      .o_result_position    (result_position),
-      .o_first_rd_en        (o_first_rd_en),
-      .o_first_rd_class     (o_first_rd_class),
-      .o_first_class        (first_class_r),
-      .o_first_position     (first_position_r),
-      .o_first_valid        (first_valid),
-      .i_tq_rd_data         (i_tq_rd_data),
-      .i_desc_rd_data       (i_desc_rd_data),
-      .i_link_rd_data       (i_link_rd_data),
-      .o_wlink_rd_en        (o_wlink_rd_en),
-      .o_wlink_rd_addr      (o_wlink_rd_addr),
-      .i_wlink_rd_data      (i_wlink_rd_data),
-      .i_cand               (i_cand),
-      .i_append_hit         (append_hit),
-      .i_append_base        (append_base),
-      .i_append_done        (append_done),
-      .i_pending_valid      (pending_valid),
-      .i_pending_flow       (pending_flow),
-      .i_pending_finish     (i_vt_stamp_finish),
-      .i_append_desc        (alloc_desc),
-      .o_fill_valid         (fill_valid),
-      .o_fill               (walker_fill),
-      .o_after_fill_valid   (after_fill_valid),
-      .o_after_fill         (after_fill),
-      .o_finish_valid       (finish_valid),
-      .o_finish             (finish_write),
-      .o_place_valid        (place_valid),
-      .o_place              (place_write)
+  ) u_heads (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_phase_a             (phase_a),
+      .i_phase_b             (phase_b),
+      .i_cycle_next          (i_cycle_next),
+      .i_bucket_shift        (i_bucket_shift),
+      .i_zone                (i_vt_zone),
+      .i_zone_after          (i_vt_zone_after),
+      .i_zone_flip           (i_vt_zone_flip),
+      .i_cand                (i_cand),
+      .i_tx_credit           (tx_credit),
+      .i_discard_due         (i_discard_due),
+      .i_victim_class        (i_victim_class),
+      .o_head_visible        (o_head_visible),
+      .o_head_cells          (o_head_cells),
+      .o_depart              (depart),
+      .o_pushout             (pushout),
+      .o_removal_class       (removal_class),
+      .o_removal_head        (removal_head),
+      .o_prefetch            (prefetch),
+      .o_step1_valid         (o_step1_valid),
+      .o_step1_onehot        (o_step1_onehot),
+      .o_step1_class         (o_step1_class),
+      .o_step1_cells         (o_step1_cells),
+      .o_nonempty_after_step1(o_nonempty_after_step1),
+      .o_class_nonempty      (o_class_nonempty),
+      .o_head_valid          (head_valid),
+      .o_head                (head),
+      .o_chain_finish        (chain_finish),
+      .o_chain_position      (chain_position),
+      .i_remove              (remove),
+      .i_restart             (restart),
+      .i_window_flows        (window_flows),
+      .i_class_count         (class_count_r),
+      .i_pending_valid       (pending_valid),
+      .i_pending_class       (pending_class),
+      .i_pending_flow        (pending_flow),
+      .i_pending_finish      (i_vt_stamp_finish),
+      .i_ins                 (ins),
+      .i_insert_entry        (insert_entry),
+      .i_append_valid        (append_valid),
+      .i_append              (append),
+      .i_append_done         (append_done),
+      .i_append_desc         (alloc_desc),
+      .o_fetch               (fetch_r),
+      .o_fetch_any           (fetch_any),
+      .o_fetch_class         (fetch_class),
+      .o_fetch_flow          (fetch_next_flow),
+      .o_fetch_position      (fetch_next_position),
+      .i_walker_fetch        (walker_fetch),
+      .o_first_class         (first_class_r),
+      .o_first_position      (first_position_r),
+      .i_first_flow          (first_flow),
+      .o_search_valid        (o_search_valid),
+      .o_search_class        (o_search_class),
+      .o_search_cur_zone     (o_search_cur_zone),
+      .o_search_start_zone   (o_search_start_zone),
+      .o_search_start_bucket (o_search_start_bucket),
+      .o_search_start_half   (o_search_start_half),
+      .o_search_tag          (o_search_tag),
+      .i_result_valid        (i_result_valid),
+      .i_result_found        (i_result_found),
+      .i_result_zone         (i_result_zone),
+      .i_result_bucket       (i_result_bucket),
+      .i_result_half         (i_result_half),
+      .i_result_tag          (i_result_tag),
+      .o_result_position     (result_position),
+      .o_first_rd_en         (o_first_rd_en),
+      .o_first_rd_class      (o_first_rd_class),
+      .i_tq_rd_data          (i_tq_rd_data),
+      .i_desc_rd_data        (i_desc_rd_data),
+      .i_link_rd_data        (i_link_rd_data),
+      .o_wlink_rd_en         (o_wlink_rd_en),
+      .o_wlink_rd_addr       (o_wlink_rd_addr),
+      .i_wlink_rd_data       (i_wlink_rd_data)
   );
+
+  assign o_tx_credit    = tx_credit;
+  assign o_invalid_take = phase_a && i_invalid_discard;
+  assign o_pushout_take = pushout;
 
   // Register the slot decision
   always_ff @(posedge i_clk) begin
@@ -511,7 +352,6 @@ module sqm_departure
   end
 
   // Read the candidate flow, the next packet of the removed head and the walker flow
-  assign prefetch            = removal && removal_head_valid && removal_head.next_valid;
   assign o_state_rd_en       = phase_a && i_cand.valid;
   assign o_state_rd_flow     = i_cand.flow;
   assign o_tq_rd_en          = fetch_any;
@@ -677,15 +517,6 @@ module sqm_departure
       .o_first_flow       (first_flow)
   );
 
-  // Route the inserts to their class
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      for (int n = 0; n < 2; n++) begin
-        insert_valid[c][n] = phase_b && ins[n].valid && (ins[n].class_id == class_id_t'(c));
-      end
-    end
-  end
-
   sqm_departure_tx u_tx (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -700,37 +531,6 @@ module sqm_departure
   );
 
 `ifndef SYNTHESIS
-
-  // Check the registered keys stand for the heads of the decision
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_key_check
-    property p_key_head;
-      @(posedge i_clk) disable iff (!i_rst_n) phase_a |-> (key_valid[c] == head_valid[c]);
-    endproperty
-    a_key_head :
-    assert property (p_key_head);
-  end
-
-  // Check every class holding a visible flow shows its head at the start of a slot
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_head_check
-    property p_head_present;
-      @(posedge i_clk) disable iff (!i_rst_n)
-      (phase_a && ((class_count_r[c] - class_count_t'(pending_valid && (pending_class == class_id_t'(c)))) != '0)) |->
-        head_valid[c];
-    endproperty
-    a_head_present :
-    assert property (p_head_present);
-  end
-
-  // Check a decision names only a class with a visible head
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_visible_check
-    property p_visible_decision;
-      @(posedge i_clk) disable iff (!i_rst_n)
-      ((depart && (edd_class == class_id_t'(c))) || (pushout && (i_victim_class == class_id_t'(c))))
-        |-> key_valid[c];
-    endproperty
-    a_visible_decision :
-    assert property (p_visible_decision);
-  end
 
   // Check each table port against its slot budget of two reads and two writes
   property p_walker_reads_in_phase_a;

@@ -74,7 +74,6 @@ module sqm_head_window
     output logic          [COUNT_W-1:0] o_count
 );
 
-
   localparam int unsigned BUCKET_W = $clog2(BUCKETS_PER_ZONE);
 
   // Every entry that a window slot can hold: the held entries, the fetched entry, two inserts

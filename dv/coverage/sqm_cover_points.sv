@@ -229,10 +229,10 @@ module sqm_cover_points
       weight_change_held[c] = 1'b0;
       product_refresh[c]    = 1'b0;
       for (int i = 0; i < HEAD_WINDOW_DEPTH; i++) begin
-        if (i_weight_valid && (i < int'(u_departure.g_window[c].u_window.o_count)) &&
-            (u_departure.g_window[c].u_window.entries_r[i].flow == i_weight_flow)) begin
+        if (i_weight_valid && (i < int'(u_departure.u_heads.g_window[c].u_window.o_count)) &&
+            (u_departure.u_heads.g_window[c].u_window.entries_r[i].flow == i_weight_flow)) begin
           weight_change_held[c] = 1'b1;
-          if (u_departure.g_window[c].u_window.entries_r[i].next_valid) begin
+          if (u_departure.u_heads.g_window[c].u_window.entries_r[i].next_valid) begin
             product_refresh[c] = 1'b1;
           end
         end
@@ -258,25 +258,25 @@ module sqm_cover_points
     due_wrapped      = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       due_t due;
-      if (u_departure.u_edd.valid_r[c]) begin
-        key_clamped_low  = key_clamped_low || (u_departure.u_edd.key_r[c] == KEY_MIN);
-        key_clamped_high = key_clamped_high || (u_departure.u_edd.key_r[c] == KEY_MAX);
+      if (u_departure.u_heads.u_edd.valid_r[c]) begin
+        key_clamped_low  = key_clamped_low || (u_departure.u_heads.u_edd.key_r[c] == KEY_MIN);
+        key_clamped_high = key_clamped_high || (u_departure.u_heads.u_edd.key_r[c] == KEY_MAX);
       end
 
       // Select the due time the loaded key is formed from
-      due = u_departure.u_edd.i_head_due[c];
-      if (u_departure.u_edd.i_head_source[c][1]) begin
-        due = u_departure.u_edd.i_second_due[c];
+      due = u_departure.u_heads.u_edd.i_head_due[c];
+      if (u_departure.u_heads.u_edd.i_head_source[c][1]) begin
+        due = u_departure.u_heads.u_edd.i_second_due[c];
       end
-      if (u_departure.u_edd.i_head_source[c][2]) begin
-        due = u_departure.u_edd.i_insert_due[0];
+      if (u_departure.u_heads.u_edd.i_head_source[c][2]) begin
+        due = u_departure.u_heads.u_edd.i_insert_due[0];
       end
-      if (u_departure.u_edd.i_head_source[c][3]) begin
-        due = u_departure.u_edd.i_insert_due[1];
+      if (u_departure.u_heads.u_edd.i_head_source[c][3]) begin
+        due = u_departure.u_heads.u_edd.i_insert_due[1];
       end
-      if (u_departure.u_edd.i_load && u_departure.u_edd.i_head_valid_next[c] &&
-          (due < u_departure.u_edd.i_now_next) &&
-          (u_departure.u_edd.key_next[c] > 0)) begin
+      if (u_departure.u_heads.u_edd.i_load && u_departure.u_heads.u_edd.i_head_valid_next[c] &&
+          (due < u_departure.u_heads.u_edd.i_now_next) &&
+          (u_departure.u_heads.u_edd.key_next[c] > 0)) begin
         due_wrapped = 1'b1;
       end
     end
