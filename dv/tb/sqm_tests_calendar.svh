@@ -248,12 +248,87 @@ task automatic test_bucket_clear_search();  /*verilator no_inline_task*/
   finish_test();
 endtask
 
+// Every class holds many flows of 64-byte packets, each packet one to six
+// buckets after the one before, and the last class also holds flows of which
+// many packets fit in one bucket half. The MAC stalls often, so the buffer fills
+// and pushouts start, and the classes compete for the walker's one fetch and
+// one search per slot.
+task automatic test_walker_contention();  /*verilator no_inline_task*/
+  int unsigned flow;
+  int unsigned value;
+  int unsigned last_class;
+  int unsigned spread_flows;
+  int unsigned last_spread_flows;
+  int unsigned half_flows;
+  int unsigned shift;
+  int unsigned bound;
+  int unsigned unit;
+  wait_init();
+  write_ok(ADDR_CTRL, 1);
+  last_class = NUM_CLASSES - 1;
+  spread_flows = 16 + $urandom % 32;
+  last_spread_flows = 4 + $urandom % 16;
+  half_flows = 1 + $urandom % 4;
+  shift = 12 + $urandom % 4;
+  bound = $urandom % 64;
+  unit = (1 << shift) / 64;
+
+  // Give the last class a bound of 0, so that EDD takes its head first
+  for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+    write_ok(ADDR_BUCKET_SHIFT + 18'(8 * c), shift);
+    write_ok(ADDR_DELAY_BOUND + 18'(8 * c), (c == last_class) ? 0 : bound);
+    for (int unsigned i = 0; i < ((c == last_class) ? last_spread_flows : spread_flows); i++) begin
+      flow = fresh_flow();
+      write_ok(ADDR_FLOW + 18'(4 * flow), flow_word(1, c, unit * (1 + $urandom % 6)));
+      u_fabric.flows.push_back(flow);
+      u_fabric.shares.push_back(1);
+    end
+  end
+
+  // Add the flows with many packets per bucket half
+  for (int unsigned i = 0; i < half_flows; i++) begin
+    flow = fresh_flow();
+    write_ok(ADDR_FLOW + 18'(4 * flow), flow_word(1, last_class, 1 + $urandom % 8));
+    u_fabric.flows.push_back(flow);
+    u_fabric.shares.push_back(4);
+  end
+
+  // Stall the MAC so that the buffer fills
+  u_fabric.length_mode = 1;
+  u_fabric.fixed_length = 64;
+  u_fabric.burst_mean = 1;
+  u_fabric.load_percent = 300;
+  u_mac.paced = 0;
+  u_mac.stall_permille = 100;
+  u_mac.max_stall = 20;
+  if ($value$plusargs("load=%d", value)) u_fabric.load_percent = value;
+  if ($value$plusargs("mac_stall=%d", value)) u_mac.stall_permille = value;
+  tb_note($sformatf(
+          "%0d spread flows in classes 0 to %0d, %0d spread and %0d dense flows in class %0d, %s",
+          spread_flows,
+          last_class - 1,
+          last_spread_flows,
+          half_flows,
+          last_class,
+          $sformatf(
+              "bucket shift %0d, bound %0d, load %0d%%, MAC stalls %0d per mille",
+              shift,
+              bound,
+              u_fabric.load_percent,
+              u_mac.stall_permille
+          )
+          ));
+  run_traffic(packets);
+  finish_test();
+endtask
+
 task automatic run_calendar_test(string name);
   case (name)
     "halves_drain": test_halves_drain();
     "halves_one_empty": test_halves_one_empty();
     "window_insert_behind": test_window_insert_behind();
     "bucket_clear_search": test_bucket_clear_search();
+    "walker_contention": test_walker_contention();
     default: tb_fail("unknown test");
   endcase
 endtask
