@@ -310,6 +310,10 @@ levels and, in the first leaf word, down to the half, so a walker can step
 past lists whose flows it already holds. A search that starts in the upper
 half of a bucket skips that bucket's lower half.
 
+Each level finds its first set bit with ``sqm_first_set``, which halves the
+word from the top. It is 16 bits wide at the block and group summaries and
+32 bits wide at the leaf word.
+
 Tables
 ------
 

@@ -5,6 +5,7 @@ sqm_ram_1rw.sv
 sqm_fifo.sv
 sqm_multiplier.sv
 sqm_calendar_mux.sv
+sqm_first_set.sv
 sqm_calendar_plane.sv
 sqm_calendar.sv
 sqm_admission.sv

@@ -88,30 +88,6 @@ module sqm_calendar
     pos_t pos;
   } pick_t;
 
-  // Find the lowest set bit of a word by halving it
-  function automatic way_t first_set(input way_word_t word);
-    way_word_t part;
-    part = word;
-    for (int level = WAY_W - 1; level >= 0; level--) begin
-      first_set[level] = (part & way_word_t'((1 << (1 << level)) - 1)) == '0;
-      if (first_set[level]) begin
-        part = part >> (1 << level);
-      end
-    end
-  endfunction
-
-  // Find the lowest set half of a leaf word
-  function automatic leaf_t first_set_leaf(input leaf_word_t word);
-    leaf_word_t part;
-    part = word;
-    for (int level = LEAF_W - 1; level >= 0; level--) begin
-      first_set_leaf[level] = (part & leaf_word_t'((1 << (1 << level)) - 1)) == '0;
-      if (first_set_leaf[level]) begin
-        part = part >> (1 << level);
-      end
-    end
-  endfunction
-
   // Keep the halves at or above a leaf bit
   function automatic leaf_word_t mask_from(input leaf_t leaf);
     return leaf_word_t'({LEAF_BITS{1'b1}} << leaf);
@@ -415,6 +391,7 @@ module sqm_calendar
   logic      [GROUPS_PER_BLOCK-1:0] start_groups;
   way_word_t                        block_word;
   logic                             block_hit;
+  way_t                             block_way;
   group_t                           block_group;
 
   sqm_calendar_mux #(
@@ -427,20 +404,42 @@ module sqm_calendar
       .o_data  (start_groups)
   );
 
-  assign block_word  = way_word_t'(start_groups) & mask_after(group_in_block(start_group));
-  assign block_hit   = |block_word;
-  assign block_group = group_at(start_block, first_set(block_word));
+  assign block_word = way_word_t'(start_groups) & mask_after(group_in_block(start_group));
+  assign block_hit  = |block_word;
+
+  sqm_first_set #(
+      .WIDTH(WAYS)
+  ) u_block_first (
+      .i_word (block_word),
+      .o_index(block_way)
+  );
+
+  assign block_group = group_at(start_block, block_way);
 
   // Mask the start block within its zone, then descend
   way_word_t                        zone_word;
   logic                             zone_hit;
+  // A zone of fewer than 16 blocks leaves the upper bits of the block search
+  // unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  way_t                             zone_block_way;
+  /* verilator lint_on UNUSEDSIGNAL */
   block_t                           zone_block;
   logic      [GROUPS_PER_BLOCK-1:0] zone_groups;
+  way_t                             zone_group_way;
   group_t                           zone_group;
 
-  assign zone_word  = way_word_t'(start_plane_blocks) & mask_after(way_t'(start_block));
-  assign zone_hit   = |zone_word;
-  assign zone_block = block_t'(first_set(zone_word));
+  assign zone_word = way_word_t'(start_plane_blocks) & mask_after(way_t'(start_block));
+  assign zone_hit  = |zone_word;
+
+  sqm_first_set #(
+      .WIDTH(WAYS)
+  ) u_zone_block_first (
+      .i_word (zone_word),
+      .o_index(zone_block_way)
+  );
+
+  assign zone_block = block_t'(zone_block_way);
 
   sqm_calendar_mux #(
       .WIDTH     (GROUPS_PER_BLOCK),
@@ -452,16 +451,35 @@ module sqm_calendar
       .o_data  (zone_groups)
   );
 
-  assign zone_group = group_at(zone_block, first_set(way_word_t'(zone_groups)));
+  sqm_first_set #(
+      .WIDTH(WAYS)
+  ) u_zone_group_first (
+      .i_word (way_word_t'(zone_groups)),
+      .o_index(zone_group_way)
+  );
+
+  assign zone_group = group_at(zone_block, zone_group_way);
 
   // Search the other zone only from the current one
   logic                          wrap_hit;
+  /* verilator lint_off UNUSEDSIGNAL */
+  way_t                          wrap_block_way;
+  /* verilator lint_on UNUSEDSIGNAL */
   block_t                        wrap_block;
   logic   [GROUPS_PER_BLOCK-1:0] wrap_groups;
+  way_t                          wrap_group_way;
   group_t                        wrap_group;
 
-  assign wrap_hit   = (i_search_start_zone == i_search_cur_zone) && (|other_plane_blocks);
-  assign wrap_block = block_t'(first_set(way_word_t'(other_plane_blocks)));
+  assign wrap_hit = (i_search_start_zone == i_search_cur_zone) && (|other_plane_blocks);
+
+  sqm_first_set #(
+      .WIDTH(WAYS)
+  ) u_wrap_block_first (
+      .i_word (way_word_t'(other_plane_blocks)),
+      .o_index(wrap_block_way)
+  );
+
+  assign wrap_block = block_t'(wrap_block_way);
 
   sqm_calendar_mux #(
       .WIDTH     (GROUPS_PER_BLOCK),
@@ -473,7 +491,14 @@ module sqm_calendar
       .o_data  (wrap_groups)
   );
 
-  assign wrap_group = group_at(wrap_block, first_set(way_word_t'(wrap_groups)));
+  sqm_first_set #(
+      .WIDTH(WAYS)
+  ) u_wrap_group_first (
+      .i_word (way_word_t'(wrap_groups)),
+      .o_index(wrap_group_way)
+  );
+
+  assign wrap_group = group_at(wrap_block, wrap_group_way);
 
   // Take the earliest level that hit
   logic   locate_found;
@@ -637,17 +662,26 @@ module sqm_calendar
 
   // Find the first half of the located word, unless a set lies before it
   leaf_word_t resolve_word;
+  leaf_t      resolve_leaf;
   pick_t      ahead_pick;
   pick_t      resolve_pick;
 
   assign resolve_word = (locate_bits | restore_bits | flight_bits) & locate_mask_r;
-  assign ahead_pick   = earliest(ahead_candidate);
+
+  sqm_first_set #(
+      .WIDTH(LEAF_BITS)
+  ) u_resolve_first (
+      .i_word (resolve_word),
+      .o_index(resolve_leaf)
+  );
+
+  assign ahead_pick = earliest(ahead_candidate);
 
   always_comb begin
     resolve_pick = ahead_pick;
     if (!ahead_pick.valid) begin
       resolve_pick.valid = locate_found_r;
-      resolve_pick.pos   = {locate_group_pos, first_set_leaf(resolve_word)};
+      resolve_pick.pos   = {locate_group_pos, resolve_leaf};
     end
   end
 

@@ -19,6 +19,7 @@ prep -top conservation_proof
 ../../rtl/sqm_fifo.sv
 ../../rtl/sqm_multiplier.sv
 ../../rtl/sqm_calendar_mux.sv
+../../rtl/sqm_first_set.sv
 ../../rtl/sqm_calendar_plane.sv
 ../../rtl/sqm_calendar.sv
 ../../rtl/sqm_admission.sv
