@@ -198,18 +198,28 @@ register access. ``o_pready``, ``o_pslverr`` and ``o_prdata`` are driven from
 these registers in the first access-phase cycle, so a register access still
 completes there. Writes are applied in that cycle as before.
 
-The read data must be the value that the register holds in the access phase.
-No APB write completes in a setup cycle, so within ``sqm_regs`` only the
-counters, the cycle counter and reset change a register between the two
+A read that completes in slot k must return a value from the end of slot
+k - 1 or later (see Requests that meet in ``doc/interface.rst``). The steps of
+slot k reach the counters, occupancy, H, CNT and the deficits at the end of
+its phase B. A read whose setup phase is that phase B completes in ``S(k+1)``,
+so it must already include them, and the value in the setup cycle is one slot
+too old. No APB write completes in a setup cycle, so within ``sqm_regs`` only
+the counters, the cycle counter and reset change a register between the two
 cycles. The read mux adds the pending increment of the selected counter (or
 one for ``CYCLE``), and during reset it selects the reset value. Occupancy,
-H, CNT, LW, the meters, the deficits and ``INIT_DONE`` come from
-``sqm_admission``, ``sqm_loss_calib`` and ``sqm_queue_mem`` as the values of
-the next cycle (ports ending in ``_nxt``), which an assertion in each unit
-compares with the register one cycle later. The refusal of a bucket shift
-write for a class that holds packets is the one test left to the access
-phase, because the class can fill or empty in between. It is a select of
-``class_nonempty`` by the registered class.
+H, CNT, the deficits and ``INIT_DONE`` come from ``sqm_admission``,
+``sqm_loss_calib`` and ``sqm_queue_mem`` as their values of the next cycle
+(ports ending in ``_nxt``), which an assertion in each unit compares with the
+register one cycle later. ``INIT_DONE`` is among them because a read that
+completes in the first cycle after the sweep must return 1.
+
+The meters and LW are read as they are in the setup cycle. They are loaded
+only at the start of a slot, before its steps, so their value in any cycle of
+a slot is already their value at the end of that slot.
+
+The refusal of a bucket shift write for a class that holds packets is the one
+test left to the access phase, because the class can fill or empty in
+between. It is a select of ``class_nonempty`` by the registered class.
 
 Flow-table access
 ~~~~~~~~~~~~~~~~~

@@ -25,8 +25,6 @@ module sqm_loss_calib
     output logic      [    METER_W-1:0] o_meter            [NUM_CLASSES],
     output logic      [  DEFICIT_W-1:0] o_deficit          [NUM_CLASSES],
     output logic      [      CNT_W-1:0] o_cnt_nxt,
-    output logic      [       LW_W-1:0] o_lw_nxt,
-    output logic      [    METER_W-1:0] o_meter_nxt        [NUM_CLASSES],
     output logic      [  DEFICIT_W-1:0] o_deficit_nxt      [NUM_CLASSES]
 );
 
@@ -101,8 +99,7 @@ module sqm_loss_calib
   assign divider_start = phase_a && interval_seen_r && (slot_r == '0);
 
   // Flag the phase B that ends an interval from the phase A before it
-  // A register keeps the meters of the next cycle, which register reads take,
-  // free of the phase inputs.
+  // A register keeps the phase inputs off the meter select.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       interval_end_r <= 1'b0;
@@ -171,8 +168,7 @@ module sqm_loss_calib
       .o_want_low    (want_low),
       .o_cnt         (o_cnt),
       .o_lw          (o_lw),
-      .o_cnt_nxt     (o_cnt_nxt),
-      .o_lw_nxt      (o_lw_nxt)
+      .o_cnt_nxt     (o_cnt_nxt)
   );
 
   // Rank the raised deficits of each priority pairwise, ties to the lower class
@@ -279,13 +275,11 @@ module sqm_loss_calib
   assign o_meter   = meter;
   assign o_deficit = deficit_r;
 
-  // Give the values of the next cycle to the register reads
+  // Give the deficits of the next cycle to the register reads
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      o_meter_nxt[c]   = meter_nxt[c];
       o_deficit_nxt[c] = deficit_r[c];
       if (!i_rst_n) begin
-        o_meter_nxt[c]   = '0;
         o_deficit_nxt[c] = '0;
       end else if (phase_b) begin
         o_deficit_nxt[c] = deficit_nxt[c];
@@ -303,31 +297,27 @@ module sqm_loss_calib
   assert property (p_interval_end);
 
   // Check the values of the next cycle
-  property p_next_values;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_cnt == $past(
+  property p_next_cnt;
+    @(posedge i_clk) disable iff (!i_rst_n) o_cnt == $past(
         o_cnt_nxt
-    )) && (o_lw == $past(
-        o_lw_nxt
-    ));
+    );
   endproperty
-  a_next_values :
-  assert property (p_next_values);
+  a_next_cnt :
+  assert property (p_next_cnt);
 
-  deficit_t               deficit_nxt_r [NUM_CLASSES];
-  logic     [METER_W-1:0] meter_nxt_r   [NUM_CLASSES];
-  logic                   classes_match;
+  deficit_t deficit_nxt_r [NUM_CLASSES];
+  logic     classes_match;
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       deficit_nxt_r[c] <= o_deficit_nxt[c];
-      meter_nxt_r[c]   <= o_meter_nxt[c];
     end
   end
 
   always_comb begin
     classes_match = 1'b1;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if ((o_meter[c] != meter_nxt_r[c]) || (o_deficit[c] != deficit_nxt_r[c])) begin
+      if (o_deficit[c] != deficit_nxt_r[c]) begin
         classes_match = 1'b0;
       end
     end

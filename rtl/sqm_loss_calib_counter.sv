@@ -15,8 +15,7 @@ module sqm_loss_calib_counter
     output logic             o_want_low,
     output logic [CNT_W-1:0] o_cnt,
     output logic [ LW_W-1:0] o_lw,
-    output logic [CNT_W-1:0] o_cnt_nxt,
-    output logic [ LW_W-1:0] o_lw_nxt
+    output logic [CNT_W-1:0] o_cnt_nxt
 );
 
   localparam int unsigned WIDE_W = CNT_W + 2;
@@ -223,18 +222,13 @@ module sqm_loss_calib_counter
   assign o_cnt      = cnt_r;
   assign o_lw       = lw_r;
 
-  // Give the values of the next cycle to the register reads
+  // Give CNT of the next cycle to the register reads
   always_comb begin
     o_cnt_nxt = cnt_r;
-    o_lw_nxt  = lw_r;
     if (!i_rst_n) begin
       o_cnt_nxt = '0;
-      o_lw_nxt  = LW_ONE;
     end else if (i_phase_b) begin
       o_cnt_nxt = CNT_W'(outcome_r[update_r].value);
-      if (i_load_slot) begin
-        o_lw_nxt = i_quotient;
-      end
     end
   end
 

@@ -48,8 +48,8 @@ module sqm_regs
     input  logic         [        OCC_W:0] i_occupancy_nxt,
     input  logic         [        OCC_W:0] i_high_cells_nxt,
     input  logic         [      CNT_W-1:0] i_cnt_nxt,
-    input  logic         [       LW_W-1:0] i_lw_nxt,
-    input  logic         [    METER_W-1:0] i_meter_nxt       [NUM_CLASSES],
+    input  logic         [       LW_W-1:0] i_lw,
+    input  logic         [    METER_W-1:0] i_meter           [NUM_CLASSES],
     input  logic         [  DEFICIT_W-1:0] i_deficit_nxt     [NUM_CLASSES],
     input  logic         [NUM_CLASSES-1:0] i_class_nonempty,
     input  slot_events_t                   i_events
@@ -193,11 +193,12 @@ module sqm_regs
     class_mapped = (32'(class_index) < NUM_CLASSES);
   end
 
-  // Select the read data of the next cycle
-  // A register read completes in the cycle after its setup phase. No APB
-  // write completes in a setup cycle, so only the counters, the cycle counter
-  // and reset change the registers of this unit in between, and the units
-  // outside give their values of the next cycle.
+  // Select the read data of the access cycle
+  // A read must include every slot that ended before its access cycle, so the
+  // counters add the step of a slot that ends in the setup cycle, and the units
+  // give occupancy, H, CNT, the deficits and INIT_DONE of the next cycle. The
+  // meters and LW load only at the start of a slot, so their current values
+  // are read.
   always_comb begin
     read_base = '0;
     read_step = 1'b0;
@@ -216,7 +217,7 @@ module sqm_regs
         WORD_W'(ADDR_OCCUPANCY >> 2): read_base = 32'(i_occupancy_nxt);
         WORD_W'(ADDR_HIGH_CELLS >> 2): read_base = 32'(i_high_cells_nxt);
         WORD_W'(ADDR_DISCARD_COUNT >> 2): read_base = i_cnt_nxt;
-        WORD_W'(ADDR_LOSS_WEIGHT >> 2): read_base = i_lw_nxt;
+        WORD_W'(ADDR_LOSS_WEIGHT >> 2): read_base = i_lw;
         default: read_base = '0;
       endcase
     end else if (sel_unknown) begin
@@ -226,7 +227,7 @@ module sqm_regs
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (class_index == class_id_t'(c)) begin
         if (sel_meter) begin
-          read_base = 32'(i_meter_nxt[c]);
+          read_base = 32'(i_meter[c]);
         end
         if (sel_deficit) begin
           read_base = 32'(signed'(i_deficit_nxt[c]));

@@ -108,8 +108,6 @@ module sqm_top
   logic         [         OCC_W:0] occupancy_nxt;
   logic         [         OCC_W:0] high_cells_nxt;
   logic         [       CNT_W-1:0] cnt_nxt;
-  logic         [        LW_W-1:0] lw_nxt;
-  logic         [     METER_W-1:0] meter_nxt            [NUM_CLASSES];
   logic         [   DEFICIT_W-1:0] deficit_nxt          [NUM_CLASSES];
 
   // Discard queue
@@ -306,8 +304,8 @@ module sqm_top
       .i_occupancy_nxt   (occupancy_nxt),
       .i_high_cells_nxt  (high_cells_nxt),
       .i_cnt_nxt         (cnt_nxt),
-      .i_lw_nxt          (lw_nxt),
-      .i_meter_nxt       (meter_nxt),
+      .i_lw              (lw),
+      .i_meter           (meter),
       .i_deficit_nxt     (deficit_nxt),
       .i_class_nonempty  (class_nonempty),
       .i_events          (events)
@@ -388,8 +386,6 @@ module sqm_top
       .o_meter            (meter),
       .o_deficit          (deficit),
       .o_cnt_nxt          (cnt_nxt),
-      .o_lw_nxt           (lw_nxt),
-      .o_meter_nxt        (meter_nxt),
       .o_deficit_nxt      (deficit_nxt)
   );
 

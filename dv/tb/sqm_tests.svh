@@ -845,6 +845,82 @@ task automatic test_unmapped_read();  /*verilator no_inline_task*/
   finish_test();
 endtask
 
+// Reads of the meters, LW and CNT in the cycles around the slots that load them
+task automatic test_load_read();  /*verilator no_inline_task*/
+  int unsigned intervals;
+  int unsigned reads;
+  int unsigned changed;
+  int unsigned class_id;
+  longint init_cycles;
+  longint slot;
+  longint setup_cycle;
+  longint old_value;
+  longint new_value;
+  logic [17:0] address;
+  logic [31:0] data;
+  bit slverr;
+
+  basic_setup(48, 50000);
+  write_ok(ADDR_THRESHOLD, NUM_CELLS / 4);
+  u_fabric.load_percent = 200;
+  u_fabric.length_mode  = 2;
+  u_fabric.min_length   = 64;
+  u_fabric.max_length   = 9216;
+  u_fabric.running      = 1;
+  init_cycles           = longint'(u_scoreboard.model.init_cycles);
+  intervals             = (run_cycles == 0) ? 4 : run_cycles / (2 * INTERVAL_SLOTS);
+  reads                 = 0;
+  changed               = 0;
+
+  for (int unsigned interval = 1; interval <= intervals; interval++) begin
+    for (int unsigned load = 0; load < 2; load++) begin
+      // Pick the slot of the load and a register that it changes
+      slot = longint'(interval) * INTERVAL_SLOTS + ((load == 1) ? LW_LOAD_DELAY : 0);
+      class_id = interval % NUM_CLASSES;
+      if (load == 0) address = ADDR_METER + 18'(4 * class_id);
+      else if (interval % 2 == 1) address = ADDR_LOSS_WEIGHT;
+      else address = ADDR_DISCARD_COUNT;
+
+      // Put the setup phase in the phase B ahead of the load slot, or in its phase A
+      setup_cycle = init_cycles + 2 * slot - (((interval - 1) / 2 % 2 == 0) ? 1 : 0);
+      if (now_cycle() >= setup_cycle - 1)
+        tb_fail($sformatf("cycle=%0d setup cycle %0d already passed", now_cycle(), setup_cycle));
+      do @(negedge clk); while (now_cycle() < setup_cycle - 1);
+      old_value = (load == 0) ? u_scoreboard.model.meter[class_id] :
+          (address == ADDR_LOSS_WEIGHT) ? u_scoreboard.model.loss_weight :
+          u_scoreboard.model.discard_count;
+      @(negedge clk);
+      u_apb.read(address, data, slverr);
+      if (u_apb.last_end != setup_cycle + 1)
+        tb_fail($sformatf(
+                "read of 0x%05h completed in cycle %0d, not %0d",
+                address,
+                u_apb.last_end,
+                setup_cycle + 1
+                ));
+      new_value = (load == 0) ? u_scoreboard.model.meter[class_id] :
+          (address == ADDR_LOSS_WEIGHT) ? u_scoreboard.model.loss_weight :
+          u_scoreboard.model.discard_count;
+      reads++;
+      if (new_value != old_value) changed++;
+      tb_note($sformatf(
+              "read 0x%05h, setup in cycle %0d, load in slot %0d: 0x%08h (model %0d to %0d)",
+              address,
+              setup_cycle,
+              slot,
+              data,
+              old_value,
+              new_value
+              ));
+    end
+  end
+
+  // Check the loads changed what was read
+  if (changed == 0) tb_fail($sformatf("none of the %0d loads changed the register read", reads));
+  tb_note($sformatf("%0d of %0d loads changed the register read", changed, reads));
+  finish_test();
+endtask
+
 // Background register reads during traffic
 initial begin
   logic [31:0] data;
@@ -918,6 +994,7 @@ initial begin
     "due_wrap": test_due_wrap();
     "registers": test_registers();
     "unmapped_read": test_unmapped_read();
+    "load_read": test_load_read();
     "config_change": test_config_change();
     "full_mark": test_full_mark();
     "epoch_wrap": test_epoch_wrap();

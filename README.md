@@ -102,7 +102,7 @@ machine, on the RTL of this repository unless the line says otherwise.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 119 runs: 118 pass, 1 known failure (the `loss_ratio` point listed in `dv/tests/cases/known_failures.txt`) | `make test` |
+| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 119 runs: 118 pass, 1 known failure (the `loss_ratio` point listed in `dv/tests/cases/known_failures.txt`), on the RTL before the meters and LW were read as they are in the setup cycle. On the current RTL the two `load_read` lines and 20 other lines were run alone, and all pass | `make test` |
 | Unit tests of the calendar and the loss calibration, conservation assertions in simulation | 6, 4 and 10 runs pass | `make test` |
 | Departure unit test against its own model, 15 cases on 8 classes with 1,024 buckets per zone and 4 classes with 4,096, one removal per slot where a case claims it | 37 runs pass | `make test` (`dv/unit/departure/run.sh`) |
 | Removals per slot, one backlogged flow of 64-byte packets, MAC always ready | 1.0000 (10,000 in 20,000 cycles), both builds | `make test` (`lone_flow_rate`) |
@@ -141,7 +141,7 @@ bucket added the half to their positions, and have not been run again.
 |---|---|---|---|---|
 | `sqm_edd` | 9,838 | +809.3 | +2,288.6 | +728.6 |
 | `sqm_admission` | 11,927 | +555.5 | +1,494.4 | -198.4 |
-| `sqm_loss_calib` | 24,375 | +854.3 | +1,562.9 | +115.8 |
+| `sqm_loss_calib` | 24,812 | +897.2 | +1,672.0 | +39.5 |
 | `sqm_virtual_time` | 7,751 | +559.1 | +1,626.1 | -423.2 |
 | `sqm_head_window` | 35,636 | +37.3 | +980.2 | -853.2 |
 | `sqm_departure_fetch` | 4,810 | +463.3 | +1,431.6 | -600.2 |

@@ -120,6 +120,7 @@ acceptance list.
 | `epoch_wrap` | A flow empties its class, the class restarts 65535 more times until its epoch wraps, and the flow's previous finish is used again, which a hand-computed order checks. |
 | `registers` | Reset values, read-back, every kind of refused write, and the sticky `ERROR` bit. |
 | `unmapped_read` | Reads of unmapped addresses. |
+| `load_read` | Two-to-one overload for four load-meter intervals. At each meter load and each loss-weight load one read of the loaded register (`METER[c]`, or `LOSS_WEIGHT` and `DISCARD_COUNT` in turn) is placed so that its setup phase is the phase B before the load slot, or in the second half of the run the phase A of that slot. The read must complete in the cycle after its setup phase, the scoreboard checks its value, and at least one load must change the value read. |
 | `loss_ratio` | Two-to-one overload of fixed 160-byte packets at one target ratio and low-to-high mix (see Loss accuracy). |
 | `fairness` | 64 flows of class 0 with inverse weights from about 0.75 to 1,250 (ratio 1:1000, with fraction bits), the smallest bucket shift that takes the slowest flow, largest packets from 64 to 9216 bytes, a paced MAC with short stalls. Each flow is kept backlogged and the fairness check runs on every removal. `+packets=N` sets the number of removals. |
 | `fairness_bucket_order` | Flow X at inverse weight 100,000 sets the bucket width, and flows I and J at 1/16384 of that width each fill three buckets with 640-byte packets and three with 64-byte packets, in opposite order. The fairness check runs on every removal. |
