@@ -26,10 +26,10 @@ Design
   confirm. In ``sqm_head_window`` these end at ``o_head_source``,
   ``o_head_valid_next``, ``o_append_hit`` and ``o_append_base``, and every
   path into its registers meets the period. ``sqm_calendar``, synthesized
-  alone at 4 classes and 1,024 buckets per zone, fails by 318.5 ps on the
+  alone at 4 classes and 1,024 buckets per zone, fails by 288.8 ps on the
   probe path from ``i_probe_class`` to ``o_probe_set``, also from input to
   output. The bit per bucket half added one 2:1 level to that read (-221.9 ps
-  with one list per bucket). Its paths from registers have +1,594.8 ps.
+  with one list per bucket). Its paths from registers have +1,629.7 ps.
 * A weight write changes the products only of packets transferred from two
   cycles before the write completes (see Flow-table writes in
   ``doc/interface.rst``). Packets that are buffered or wait in the input

@@ -149,7 +149,7 @@ bucket added the half to their positions, and have not been run again.
 | `sqm_queue_mem` | 3,955 and 13 RAMs | +983.7 | +1,852.1 | +61.6 |
 | `sqm_regs` | 13,927 | +609.7 | +1,663.0 | +128.9 |
 | `sqm_pushout` | 3,254 | +1,246.2 | +2,208.4 | +362.4 |
-| `sqm_calendar` (4 classes, 1,024 buckets per zone) | 243,284 | +644.9 | +1,594.8 | -318.5 |
+| `sqm_calendar` (4 classes, 1,024 buckets per zone) | 239,656 | +674.0 | +1,629.7 | -288.8 |
 
 ### Loss accuracy
 
