@@ -115,10 +115,21 @@ Verification
   not been measured on this release, which added the departure unit test and
   22 regression runs. The coverage builds of this release also simulate
   about 1.8 times slower (``all_classes`` seed 1 at the default size, 33 s
-  against 18 s, run alone). The cause was not traced. It probably lies in
-  the head window written per entry, because builds without coverage of two
-  lists per bucket alone and of the release before both run that test in
-  12 to 14 s, but a build of the new head window alone was not timed. The 8-core run of this release used 249
+  against 18 s, run alone). A profile of the minimum build puts about two
+  thirds of a run in the head windows and the calendar, and a coverage
+  build spends a larger part in the branch counters of the calendar's
+  per-word registers (see Simulation speed in ``dv/README.md``). Builds
+  without coverage are now compiled at ``-O2``, which takes about a fifth off
+  their CPU time. The coverage builds that ``make test`` runs stay at
+  ``-Os``, because at ``-O2`` they missed the instruction cache more often
+  and ran no faster, so the CI time does not change. The compile time at
+  ``-O2`` was not measured on an idle machine. Under the load of those runs
+  a ``min`` testbench without coverage took 261 s to build against 116 s at
+  ``-Os`` earlier under lighter load, and every mutant run builds such a
+  testbench, with ccache reusing only the files that its fault leaves
+  unchanged. The ratio between
+  coverage and plain builds at the default size was not measured again. The
+  8-core run of this release used 249
   minutes of user CPU time, so a two-core run is expected to take well over
   the 71 minutes of the previous release and may come close to 120 minutes.
   Much of the build time is one C++ function of about 173,000 lines, the

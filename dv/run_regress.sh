@@ -34,6 +34,11 @@ cover_files=()
 if [ "$coverage" = 1 ]; then
   build_flags+=(--coverage-line --coverage-user)
   cover_files=(dv/coverage/sqm_cover_points.sv)
+else
+  # Compile at -O2 instead of Verilator's -Os, which keeps the wide-vector
+  # helpers as calls. A coverage build stays at -Os, because its larger code
+  # missed the instruction cache more often at -O2 and ran no faster.
+  build_flags+=(-MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2")
 fi
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache

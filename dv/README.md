@@ -76,6 +76,63 @@ that the sweep length follows the other parameter. Their runs are in
 `dv/tests/cases/params.txt`, which `make long` runs together with the
 acceptance list.
 
+## Simulation speed
+
+Nearly all of a top-level run is spent evaluating the RTL. A `perf` profile
+of `all_classes` seed 1 and `overload` seed 5 on the `min` build, with
+Verilator's default compiler flags, split the time as follows. The two seeds
+differ by two points at most.
+
+| Part | Plain build | Coverage build |
+|---|---|---|
+| Head windows of `sqm_departure` | 44 % | 34 % |
+| `sqm_calendar` | 21 % | 35 % |
+| Wide-vector helpers of the Verilator runtime (`VL_SUB_W`, `VL_SHIFTL_WWI`), called from the two above | 11 % | 8 % |
+| Other RTL units | 4 % | 5 % |
+| Assertion sampling and enable checks | 6 % | 7 % |
+| Event scheduler and other runtime | 11 % | 7 % |
+| Reference model, scoreboard, BFMs and test tasks | 4 % | 3 % |
+
+In the coverage build the branch counters of the calendar's per-word
+registers take the larger share. The reference model and the scoreboard are
+too small a part to be worth changing.
+
+Builds without coverage compile the generated C++ with `OPT_FAST=-O2` and
+`OPT_GLOBAL=-O2`, which `dv/run_regress.sh` passes to make through
+`-MAKEFLAGS`. At Verilator's default of `-Os`, GCC keeps the wide-vector
+helpers and the word accessors that they use as calls. Code that runs once
+at start (`OPT_SLOW`) keeps the default. `-O3` was no faster than `-O2` on
+`all_classes` seed 1 and `overload` seed 5.
+
+Coverage builds, which `make test` uses, stay at `-Os`. Their code is about
+8 MB at `-Os` and a quarter larger at `-O2`. Under Cachegrind, `all_classes`
+seed 1 with `+packets=1000` executed 18 % fewer instructions at `-O2` but
+missed the instruction cache 9 % more often, and the run of the table below,
+side by side, took 42.1 s of CPU time against 32.4 s at `-Os`. It printed
+the same log and wrote the same coverage file, byte for byte. Without
+coverage the same Cachegrind run executed 31 % fewer instructions with the
+same number of misses.
+
+The table gives the user CPU time and, in parentheses, the wall time of each
+run of `dv/tests/cases/speed.txt` at `-Os` and at `-O2`, without coverage. The two builds of each line ran side by side, each
+on a core of its own, on a machine that other jobs loaded to about four times
+its core count. The wall times are therefore long, and only the ratio within
+one line is meaningful. Every run printed the same log with both builds,
+apart from the simulator's closing lines of wall-clock and CPU time.
+
+| Build | Run | `-Os` | `-O2` | Change |
+|---|---|---|---|---|
+| `min` | `all_classes` seed 1 | 20.1 s (51 s) | 18.5 s (51 s) | -8 % |
+| `min` | `all_classes` seed 2 | 45.3 s (183 s) | 37.0 s (138 s) | -18 % |
+| `min` | `all_classes` seed 3 | 20.5 s (87 s) | 15.9 s (63 s) | -23 % |
+| `min` | `overload` seed 5 | 7.5 s (33 s) | 6.8 s (29 s) | -9 % |
+| `min` | `overload` seed 6 | 6.4 s (25 s) | 4.7 s (20 s) | -27 % |
+| `min` | `reset` seed 6 | 5.4 s (20 s) | 3.7 s (15 s) | -31 % |
+| `min` | `invalid` seed 5 | 19.3 s (72 s) | 14.7 s (51 s) | -24 % |
+| `min` | `loss_ratio` seed 2 | 64.2 s (234 s) | 51.1 s (186 s) | -20 % |
+| `min` | `registers` seed 1 | 0.1 s (1 s) | 0.1 s (1 s) | -15 % |
+| `default` | `all_classes` seed 1 | 42.6 s (118 s) | 28.4 s (75 s) | -33 % |
+
 ## Plusargs
 
 | Plusarg | Meaning |
