@@ -119,8 +119,8 @@ Verification
   thirds of a run in the head windows and the calendar, and a coverage
   build spends a larger part in the branch counters of the calendar's
   per-word registers (see Simulation speed in ``dv/README.md``). Builds
-  without coverage are now compiled at ``-O2``, which takes about a fifth off
-  their CPU time. The coverage builds that ``make test`` runs stay at
+  without coverage are now compiled at ``-O2``, which took a quarter off the
+  CPU time of the runs timed there. The coverage builds that ``make test`` runs stay at
   ``-Os``, because at ``-O2`` they missed the instruction cache more often
   and ran no faster, so the CI time does not change. The compile time at
   ``-O2`` was not measured on an idle machine. Under the load of those runs

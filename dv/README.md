@@ -107,31 +107,37 @@ at start (`OPT_SLOW`) keeps the default. `-O3` was no faster than `-O2` on
 Coverage builds, which `make test` uses, stay at `-Os`. Their code is about
 8 MB at `-Os` and a quarter larger at `-O2`. Under Cachegrind, `all_classes`
 seed 1 with `+packets=1000` executed 18 % fewer instructions at `-O2` but
-missed the instruction cache 9 % more often, and the run of the table below,
-side by side, took 42.1 s of CPU time against 32.4 s at `-Os`. It printed
-the same log and wrote the same coverage file, byte for byte. Without
+missed the instruction cache 9 % more often. The full run of seed 1 (with
+`+packets=20000`), side by side with the `-Os` build, took 42.1 s and 41.0 s
+of CPU time in two repeats against 32.4 s and 31.7 s at `-Os`. Turning off
+GCC's code alignment at `-O2` left it at 36.1 s against 27.4 s. The `-O2`
+coverage build printed the same log for that run and wrote the same coverage
+file, byte for byte. Without
 coverage the same Cachegrind run executed 31 % fewer instructions with the
 same number of misses.
 
-The table gives the user CPU time and, in parentheses, the wall time of each
-run of `dv/tests/cases/speed.txt` at `-Os` and at `-O2`, without coverage. The two builds of each line ran side by side, each
-on a core of its own, on a machine that other jobs loaded to about four times
-its core count. The wall times are therefore long, and only the ratio within
-one line is meaningful. Every run printed the same log with both builds,
-apart from the simulator's closing lines of wall-clock and CPU time.
+The table gives the user CPU time of each run of `dv/tests/cases/speed.txt`
+without coverage, at `-Os` and at `-O2`, in two repeats. In each repeat the
+two builds of a line ran side by side, each pinned to a core of its own, and
+the second repeat swapped the cores. Other jobs kept the load average of the
+8-core machine between 10 and 20, so one run can vary by a third between
+repeats and the change is taken from the sum of both. Over all lines the CPU
+time fell from 413 s to 310 s (25 %). Every run printed the same log with
+both builds, apart from the simulator's closing lines of wall-clock and CPU
+time.
 
-| Build | Run | `-Os` | `-O2` | Change |
+| Build | Run | `-Os` (s) | `-O2` (s) | Change |
 |---|---|---|---|---|
-| `min` | `all_classes` seed 1 | 20.1 s (51 s) | 18.5 s (51 s) | -8 % |
-| `min` | `all_classes` seed 2 | 45.3 s (183 s) | 37.0 s (138 s) | -18 % |
-| `min` | `all_classes` seed 3 | 20.5 s (87 s) | 15.9 s (63 s) | -23 % |
-| `min` | `overload` seed 5 | 7.5 s (33 s) | 6.8 s (29 s) | -9 % |
-| `min` | `overload` seed 6 | 6.4 s (25 s) | 4.7 s (20 s) | -27 % |
-| `min` | `reset` seed 6 | 5.4 s (20 s) | 3.7 s (15 s) | -31 % |
-| `min` | `invalid` seed 5 | 19.3 s (72 s) | 14.7 s (51 s) | -24 % |
-| `min` | `loss_ratio` seed 2 | 64.2 s (234 s) | 51.1 s (186 s) | -20 % |
-| `min` | `registers` seed 1 | 0.1 s (1 s) | 0.1 s (1 s) | -15 % |
-| `default` | `all_classes` seed 1 | 42.6 s (118 s) | 28.4 s (75 s) | -33 % |
+| `min` | `all_classes` seed 1 | 13.7, 18.5 | 14.0, 12.4 | -18 % |
+| `min` | `all_classes` seed 2 | 31.6, 25.0 | 20.9, 18.7 | -30 % |
+| `min` | `all_classes` seed 3 | 19.9, 15.9 | 13.1, 11.1 | -33 % |
+| `min` | `overload` seed 5 | 9.7, 9.0 | 6.5, 5.2 | -37 % |
+| `min` | `overload` seed 6 | 10.3, 9.0 | 7.7, 5.2 | -33 % |
+| `min` | `reset` seed 6 | 7.6, 8.1 | 5.0, 5.4 | -34 % |
+| `min` | `invalid` seed 5 | 19.9, 29.5 | 22.4, 21.5 | -11 % |
+| `min` | `loss_ratio` seed 2 | 56.6, 61.8 | 43.9, 53.0 | -18 % |
+| `min` | `registers` seed 1 | 0.1, 0.1 | 0.1, 0.1 | too short to time |
+| `default` | `all_classes` seed 1 | 32.0, 34.9 | 20.4, 23.9 | -34 % |
 
 ## Plusargs
 
