@@ -122,7 +122,7 @@ Verification
   without coverage are now compiled at ``-O2``, which took a quarter off the
   CPU time of the runs timed there. The coverage builds that ``make test`` runs stay at
   ``-Os``, because at ``-O2`` they missed the instruction cache more often
-  and ran no faster, so the CI time does not change. The compile time at
+  and ran about a quarter slower, so the CI time does not change. The compile time at
   ``-O2`` was not measured on an idle machine. Under the load of those runs
   a ``min`` testbench without coverage took 261 s to build against 116 s at
   ``-Os`` earlier under lighter load, and every mutant run builds such a

@@ -37,7 +37,7 @@ if [ "$coverage" = 1 ]; then
 else
   # Compile at -O2 instead of Verilator's -Os, which keeps the wide-vector
   # helpers as calls. A coverage build stays at -Os, because its larger code
-  # missed the instruction cache more often at -O2 and ran no faster.
+  # missed the instruction cache more often at -O2 and ran slower.
   build_flags+=(-MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2")
 fi
 if command -v ccache >/dev/null; then
