@@ -30,6 +30,12 @@ tb_files=(
 )
 build_flags=(--binary --timing --assert -Wall -Wno-fatal -O3 --output-split-cfuncs 2000
   --timescale 1ps/1ps --x-assign unique --x-initial unique)
+# Keep each module in C++ files of its own, so that a copy of the tree with one
+# module changed finds the other modules in ccache. Such a build runs the
+# same tests about a quarter slower, and its random stimulus differs.
+if [ "${SEPARATE_MODULES:-0}" = 1 ]; then
+  build_flags+=(-fno-inline)
+fi
 cover_files=()
 if [ "$coverage" = 1 ]; then
   build_flags+=(--coverage-line --coverage-user)

@@ -147,8 +147,10 @@ def main():
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
-    # Share one compiler cache between the copies, and stop a top-level list at its first failure
+    # Share one compiler cache between the copies, build the top level with separate modules so
+    # that a mutant recompiles its own module only, and stop a top-level list at its first failure
     environment = dict(os.environ, STOP_ON_FAIL="1", JOBS=os.environ.get("JOBS", "2"),
+                       SEPARATE_MODULES="1",
                        CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache")))
 
     # Run the unmodified tests beside the mutants, and the longest tests first. Each baseline
