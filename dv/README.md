@@ -79,65 +79,30 @@ acceptance list.
 ## Simulation speed
 
 Nearly all of a top-level run is spent evaluating the RTL. A `perf` profile
-of `all_classes` seed 1 and `overload` seed 5 on the `min` build, with
-Verilator's default compiler flags, split the time as follows. The two seeds
-differ by two points at most.
+of `all_classes` seed 1 and `overload` seed 5 on the `min` build split the
+time as follows.
 
 | Part | Plain build | Coverage build |
 |---|---|---|
 | Head windows of `sqm_departure` | 44 % | 34 % |
 | `sqm_calendar` | 21 % | 35 % |
-| Wide-vector helpers of the Verilator runtime (`VL_SUB_W`, `VL_SHIFTL_WWI`), called from the two above | 11 % | 8 % |
+| Wide-vector helpers of the Verilator runtime, called from the two above | 11 % | 8 % |
 | Other RTL units | 4 % | 5 % |
 | Assertion sampling and enable checks | 6 % | 7 % |
 | Event scheduler and other runtime | 11 % | 7 % |
 | Reference model, scoreboard, BFMs and test tasks | 4 % | 3 % |
 
-In the coverage build the branch counters of the calendar's per-word
-registers take the larger share. The reference model and the scoreboard are
-too small a part to be worth changing.
+In a coverage build the branch counters of the calendar's per-word registers
+take the larger share.
 
-Builds without coverage compile the generated C++ with `OPT_FAST=-O2` and
-`OPT_GLOBAL=-O2`, which `dv/run_regress.sh` passes to make through
-`-MAKEFLAGS`. At Verilator's default of `-Os`, GCC keeps the wide-vector
-helpers and the word accessors that they use as calls. Code that runs once
-at start (`OPT_SLOW`) keeps the default. `-O3` was no faster than `-O2` on
-`all_classes` seed 1 and `overload` seed 5.
-
-Coverage builds, which `make test` uses, stay at `-Os`. Their code is about
-8 MB at `-Os` and a quarter larger at `-O2`. Under Cachegrind, `all_classes`
-seed 1 with `+packets=1000` executed 18 % fewer instructions at `-O2` but
-missed the instruction cache 9 % more often. The full run of seed 1 (with
-`+packets=20000`), side by side with the `-Os` build, took 42.1 s and 41.0 s
-of CPU time in two repeats against 32.4 s and 31.7 s at `-Os`. Turning off
-GCC's code alignment at `-O2` left it at 36.1 s against 27.4 s. The `-O2`
-coverage build printed the same log for that run and wrote the same coverage
-file, byte for byte. Without
-coverage the same Cachegrind run executed 31 % fewer instructions with the
-same number of misses.
-
-The table gives the user CPU time of each run of `dv/tests/cases/speed.txt`
-without coverage, at `-Os` and at `-O2`, in two repeats. In each repeat the
-two builds of a line ran side by side, each pinned to a core of its own, and
-the second repeat swapped the cores. Other jobs kept the load average of the
-8-core machine between 10 and 20, so one run can vary by a third between
-repeats and the change is taken from the sum of both. Over all lines the CPU
-time fell from 413 s to 310 s (25 %). Every run printed the same log with
-both builds, apart from the simulator's closing lines of wall-clock and CPU
-time.
-
-| Build | Run | `-Os` (s) | `-O2` (s) | Change |
-|---|---|---|---|---|
-| `min` | `all_classes` seed 1 | 13.7, 18.5 | 14.0, 12.4 | -18 % |
-| `min` | `all_classes` seed 2 | 31.6, 25.0 | 20.9, 18.7 | -30 % |
-| `min` | `all_classes` seed 3 | 19.9, 15.9 | 13.1, 11.1 | -33 % |
-| `min` | `overload` seed 5 | 9.7, 9.0 | 6.5, 5.2 | -37 % |
-| `min` | `overload` seed 6 | 10.3, 9.0 | 7.7, 5.2 | -33 % |
-| `min` | `reset` seed 6 | 7.6, 8.1 | 5.0, 5.4 | -34 % |
-| `min` | `invalid` seed 5 | 19.9, 29.5 | 22.4, 21.5 | -11 % |
-| `min` | `loss_ratio` seed 2 | 56.6, 61.8 | 43.9, 53.0 | -18 % |
-| `min` | `registers` seed 1 | 0.1, 0.1 | 0.1, 0.1 | too short to time |
-| `default` | `all_classes` seed 1 | 32.0, 34.9 | 20.4, 23.9 | -34 % |
+Builds without coverage are compiled at `-O2` (`OPT_FAST` and `OPT_GLOBAL`)
+instead of Verilator's `-Os`, at which GCC keeps the wide-vector helpers as
+calls. Over the runs of `dv/tests/cases/speed.txt` this cut the CPU time from
+413 s to 310 s with every log unchanged. Coverage builds, which `make test`
+uses, stay at `-Os`, because their code is about a quarter larger at `-O2`,
+misses the instruction cache more often and ran about a quarter slower
+(`all_classes` seed 1, 41 s against 32 s). Mutant copies also stay at `-Os`,
+because they are built far more often than they run.
 
 ## Plusargs
 
