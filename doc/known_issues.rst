@@ -113,13 +113,14 @@ Verification
   specification allows to keep the old weight.
 * ``make coverage`` misses two cover points of the test plan, an insert
   behind the window that the walker must fetch (``cp_search_missed_insert``)
-  and a calendar search racing a clear at the top level
-  (``cp_search_clear_race``, which the calendar unit test does reach). They
-  are listed in ``dv/coverage/known_shortfalls.txt``, which the target
-  reports but does not fail on. ``window_insert_behind`` and
-  ``bucket_clear_search`` aim at them with many flows of one class at full
-  load, but a coverage build of the minimum size with seeds 5 and 6 of each
-  reached neither. ``walker_contention`` seed 221 reaches
+  and a calendar search racing a clear (``cp_search_clear_race``). They are
+  listed in ``dv/coverage/known_shortfalls.txt``, which the target reports
+  but does not fail on. The race cannot happen at the top level, because the
+  head windows request a search in phase A only and the walker clears
+  buckets in phase B only. The calendar unit test reaches it.
+  ``window_insert_behind`` aims at the missed insert with many flows of one
+  class at full load, but a coverage build of the minimum size with seeds 5
+  and 6 did not reach it. ``walker_contention`` seed 221 reaches
   ``cp_search_missed_insert`` in class 0 at the minimum size, which a print
   added to that branch in a scratch copy of the RTL showed, but the run then
   fails (see Design), and the regression keeps the coverage of passing runs
@@ -164,11 +165,13 @@ Verification
   first packets that leave the block. k-induction does not converge. Full
   discards are not reached at that size, because the full mark lies below
   zero cells.
-* ``make long`` was run on this release for its 20 acceptance seeds only
-  (all 20 pass). Its 10 further seeds without resets and the lines of
-  ``dv/tests/cases/params.txt`` were not run on this RTL. The mixed
-  parameter ends last passed (16 of 16) on the RTL before two lists per
-  bucket and the head window written per entry.
+* ``make long`` was run for its 20 acceptance seeds (all 20 pass) and the
+  16 lines of ``dv/tests/cases/params.txt`` (all pass) on the RTL before the
+  head window and the departure were split into smaller modules, the two
+  first-set searches of the calendar were merged and the meter and loss
+  weight reads lost their next-cycle ports. It was not run again after
+  those changes, which ``make test`` covers. Its 10 further seeds without
+  resets were not run on either.
 
 Sign-off
 --------
