@@ -117,8 +117,8 @@ machine, on the RTL of this repository unless the line says otherwise.
 | Mutants (deliberate one-line faults on copies) | 30 rows: 26 killed, 3 proved equivalent (m012 and m036 by eqy, m043 by a SymbiYosys miter with a checked invariant), 1 waived (m046, a field that the top level drops). m002, m011, m018 and m045 left the table when the head window was rewritten, m015 and m030 when the calendar gained half bits, and m046 to m051 were drawn in their place | `make mutants` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types, flow entries written through its field macros | 84 registers (default) and 48 (minimum), every value and access type as the header gives | `make test` (`register_header`) |
 | Completion of an access whose setup phase is cycle 0 after a reset under traffic, 8 resets per run, both builds | register read or write in cycle 1, flow-table read or write in cycle `INIT_CYCLES` + 3, a descriptor valid from cycle 0 transferred in cycle `INIT_CYCLES` | `make test` (`reset_first_cycle`) |
-| Exact schedule at the default build: the 20 acceptance seeds, each with three resets under traffic and 200,000 packets after the last (about 300,000 in all), inverse weights from 1/256 to above 100,000, random MAC stalls | all 20 pass, 0 mismatches, 877 to 1,777 s a seed on a shared 8-core machine. The 10 further seeds of the list without resets and the lines of `dv/tests/cases/params.txt` were not run on this RTL | `make long` (the 20 reset lines of `dv/tests/cases/long.txt`, split over two runs of `dv/run_regress.sh`) |
-| Mixed parameter ends, every transfer and register read compared with the model: `flows_max` (16,384 flows, 2,048 cells, 4 delay classes, 1,024 buckets) and `cells_max` (1,024 flows, 16,384 cells, 2 delay classes, 4,096 buckets) | 16 of 16 pass, 8 runs on each build, on the RTL before two lists per bucket and the head window written per entry | `make long` (`dv/tests/cases/params.txt`), run alone with `dv/run_regress.sh` |
+| Exact schedule at the default build: the 20 acceptance seeds, each with three resets under traffic and 200,000 packets after the last (about 300,000 in all), inverse weights from 1/256 to above 100,000, random MAC stalls | all 20 pass, 0 mismatches, 877 to 1,777 s a seed on a shared 8-core machine, on the RTL before the head window and the departure were split, the calendar's two first-set searches merged and the meter and loss weight reads simplified (see the known issues). The 10 further seeds of the list without resets were not run on it | `make long` (the 20 reset lines of `dv/tests/cases/long.txt`, split over two runs of `dv/run_regress.sh`) |
+| Mixed parameter ends, every transfer and register read compared with the model: `flows_max` (16,384 flows, 2,048 cells, 4 delay classes, 1,024 buckets) and `cells_max` (1,024 flows, 16,384 cells, 2 delay classes, 4,096 buckets) | 16 of 16 pass, 8 runs on each build, on the same RTL as the acceptance seeds | `make long` (`dv/tests/cases/params.txt`), run alone with `dv/run_regress.sh` |
 
 
 ### Timing
