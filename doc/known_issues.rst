@@ -45,23 +45,10 @@ Design
   invariant (within one loss weight of zero) holds only for LW of 1.0 or more.
   The testbench checks the wider range.
 * The walker's ability to keep every class head in its window at one removal
-  per slot is shown by tests and an assertion, not proved.
-* The head windows lose track of their flows when every class holds many
-  flows a bucket or more apart and the buffer is full, so that pushouts run
-  and the classes compete for the walker's one fetch and one search per slot.
-  ``walker_contention`` builds that case at the minimum size, and 44 of the
-  120 seeds that were run fail. In 42 of them ``a_head_present`` stops the
-  run, because a class holds a visible flow while its head window is empty
-  (seed 230, class 2). In seeds 221 and 227 a pushout of class 0 takes a
-  different packet than the model. In seed 221 the class-0 walker ended its
-  search at cycle 30218 while the class counted 9 flows and its window held
-  8, and the pushout at cycle 30248 took a packet of flow 851 where the model
-  expects one of flow 395. Prints added to a scratch copy of the RTL showed
-  no such ended search in seed 230. In another seed that fails on the
-  assertion they showed a class window that shrank from five entries to two
-  in about 150 cycles while its search was in flight. The causes have not
-  been traced further. Seeds 221 and 230 run in the regression and are
-  listed in ``dv/tests/cases/known_failures.txt``.
+  per slot is shown by tests and two assertions (``a_head_present`` and
+  ``a_walker_idle``), not proved. ``walker_contention`` passes seeds 201 to
+  320 at the minimum size with 20,000 packets. Other sizes and longer runs of
+  that test have not been run.
 * Pushouts of a class are not shared among its flows in proportion to their
   rates, which the requirement wants within 5 %. Every flow gets its
   weight's share of removals (transmits and pushouts together), but the
@@ -119,12 +106,11 @@ Verification
   reports but does not fail on. ``window_insert_behind`` and
   ``bucket_clear_search`` aim at them with many flows of one class at full
   load, but a coverage build of the minimum size with seeds 5 and 6 of each
-  reached neither. ``walker_contention`` seed 221 reaches
-  ``cp_search_missed_insert`` in class 0 at the minimum size, which a print
-  added to that branch in a scratch copy of the RTL showed, but the run then
-  fails (see Design), and the regression keeps the coverage of passing runs
-  only. None of the other 119 seeds of that test that were run at the minimum
-  size reached the branch.
+  reached neither. ``walker_contention`` seed 221 reached
+  ``cp_search_missed_insert`` at the minimum size only while its run failed.
+  Since the walker queues an insert behind a search that has ended, prints
+  added to a scratch copy of the RTL show that seeds 221, 225 and 230 of that
+  test and ``window_insert_behind`` seed 5 no longer reach the branch.
 * One mutant is waived, m046, which changes the reason field of a transmit
   entry. The top level drops that field, because the transmit stream carries
   no reason, so no test at the ports can kill it, and the equivalence script

@@ -505,6 +505,23 @@ placed into the window and clears that entry's last flag. Inserts are placed
 by comparing whole positions, so an insert into the lower half of a bucket
 goes ahead of every held entry of the upper half.
 
+Behind the window the walker keeps the lister (the next flow to fetch) and
+up to two found buckets, each with the first flow of its list. An insert
+that lands strictly between two of them, or behind the last of them after the
+search has ended, is queued as a found bucket whose first flow is the insert
+itself, because the search has already passed that range and no other list
+lies there. A bucket pushed out of a full queue is searched for again. A new
+search for an insert just behind the walker would cost a slot without a fetch,
+and at one removal per slot every such slot shrinks the window by one entry
+until a slot without a removal makes up for it. A late restamp is never
+queued, because the stamp of the next slot goes before it in its list.
+
+The stamp of the next slot also goes before a late restamp that the walker
+lists next. It is placed behind the window with the restamp as its link. In
+a full window the walker resumes from the last entry, which links to the stamp
+when both share a bucket. The restamp is not fetched in that slot, because its
+table writes land only in the following phase A.
+
 Every entry of the window is a register of its own
 (``sqm_head_window_entry``). In phase B it loads one of seven sources: itself,
 the held entry at i - 2, i - 1 or i + 1, the fetched entry, or one of the two

@@ -169,6 +169,7 @@ package sqm_departure_pkg;
   // Walker state with marked positions
   typedef struct packed {
     logic        lister_valid;
+    logic        lister_late;
     flow_id_t    lister_flow;
     mark_t       lister;
     logic [1:0]  queue_count;

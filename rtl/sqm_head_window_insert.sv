@@ -136,6 +136,12 @@ module sqm_head_window_insert
         if (walk.lister.above[INDEX]) begin
           immediate = 1'b1;
           decided   = 1'b1;
+        end else if ((INDEX == 0) && walk.lister_late && walk.lister.same[INDEX]) begin
+          // The stamp goes before the late restamp that the walker lists next
+          immediate     = 1'b1;
+          decided       = 1'b1;
+          entry.link    = walk.lister_flow;
+          entry.is_last = 1'b0;
         end else begin
           previous   = walk.lister;
           first_item = 1'b0;
@@ -146,6 +152,17 @@ module sqm_head_window_insert
           decided = 1'b1;
           if (first_item) begin
             immediate = 1'b1;
+          end else if (previous.below[INDEX] && !entry.late) begin
+            // Queue the insert ahead of the found buckets. Search again from the first of them
+            // when the second one has no room or a search for it is in flight.
+            walk.queue_1       = walk.queue_0;
+            walk.queue_first_1 = walk.queue_first_0;
+            walk.queue_0       = entry.mark;
+            walk.queue_first_0 = entry.flow;
+            if ((walk.queue_count == 2'd2) || (walk.scan == SCAN_FLIGHT)) begin
+              walk = scan_after(walk, walk.queue_1);
+            end
+            walk.queue_count = 2'd2;
           end else if (previous.below[INDEX]) begin
             walk.queue_count = '0;
             walk = scan_after(walk, walk.lister);
@@ -159,8 +176,15 @@ module sqm_head_window_insert
         if (walk.queue_1.above[INDEX]) begin
           decided = 1'b1;
           if (previous.below[INDEX]) begin
-            walk.queue_count = 2'd1;
-            walk = scan_after(walk, walk.queue_0);
+            if (entry.late) begin
+              walk.queue_count = 2'd1;
+              walk = scan_after(walk, walk.queue_0);
+            end else begin
+              // Queue the insert in place of the second found bucket and search on from it
+              walk.queue_1       = entry.mark;
+              walk.queue_first_1 = entry.flow;
+              walk               = scan_after(walk, entry.mark);
+            end
           end
         end else begin
           previous = walk.queue_1;
@@ -173,17 +197,29 @@ module sqm_head_window_insert
             immediate = 1'b1;
           end
         end else if (previous.below[INDEX] && (walk.scan == SCAN_END)) begin
-          void'(last_known(
-              occupied,
-              last_slot.mark,
-              walk.lister_valid,
-              walk.lister,
-              walk.queue_count,
-              walk.queue_0,
-              walk.queue_1,
-              mark
-          ));
-          walk = scan_after(walk, mark);
+          if ((walk.queue_count != 2'd2) && !entry.late) begin
+            // Queue the insert as the next list, because the ended search found none before it
+            if (walk.queue_count == '0) begin
+              walk.queue_0       = entry.mark;
+              walk.queue_first_0 = entry.flow;
+            end else begin
+              walk.queue_1       = entry.mark;
+              walk.queue_first_1 = entry.flow;
+            end
+            walk.queue_count = walk.queue_count + 1'b1;
+          end else begin
+            void'(last_known(
+                occupied,
+                last_slot.mark,
+                walk.lister_valid,
+                walk.lister,
+                walk.queue_count,
+                walk.queue_0,
+                walk.queue_1,
+                mark
+            ));
+            walk = scan_after(walk, mark);
+          end
         end
       end
     end

@@ -109,6 +109,10 @@ module sqm_head_window_plan
   logic                       grow                [    2];
   frontier_t                  state_r;
   frontier_t                  state_nxt;
+  logic                       late_valid_r;
+  flow_id_t                   late_flow_r;
+  logic                       late_lister;
+  logic                       fetch_hold_r;
   scan_state_e                scan_eff;
   position_t                  start_eff;
   logic                       pending_eff;
@@ -254,6 +258,7 @@ module sqm_head_window_plan
 
     // Restart the walker of an emptied class
     walk.lister_valid   = state_r.lister_valid;
+    walk.lister_late    = late_lister && !fetch && !restart;
     walk.lister_flow    = state_r.lister_flow;
     walk.lister         = mark_of(state_r.lister_position);
     walk.queue_count    = state_r.queue_count;
@@ -441,9 +446,31 @@ module sqm_head_window_plan
     end
   end
 
+  // Note the late restamp of this slot, which the stamp of the next slot goes before
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_valid_r <= 1'b0;
+      fetch_hold_r <= 1'b0;
+    end else if (i_phase_b) begin
+      late_valid_r <= i_insert_valid[1] && i_insert[1].late;
+      fetch_hold_r <= walk_start.lister_late;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_phase_b) begin
+      late_flow_r <= i_insert[1].flow;
+    end
+  end
+
+  // Find a lister that is that late restamp
+  assign late_lister = late_valid_r && state_r.lister_valid && (state_r.lister_flow == late_flow_r);
+
   // Fetch the lister flow while the window has room
-  assign o_fetch_req      = state_r.lister_valid && (state_r.count != FULL);
-  assign o_fetch_flow     = state_r.lister_flow;
+  // A lister that was the late restamp waits one slot, because its table write follows the
+  // stamp placed before it and lands in the phase A of the next slot.
+  assign o_fetch_req = state_r.lister_valid && (state_r.count != FULL) && !fetch_hold_r;
+  assign o_fetch_flow = state_r.lister_flow;
   assign o_fetch_position = state_r.lister_position;
 
   // Hand the plan to the entries
@@ -479,6 +506,16 @@ module sqm_head_window_plan
   endproperty
   a_fetch_room :
   assert property (p_fetch_room);
+
+  // Check the walker stops only once every flow of the class is held
+  property p_walker_idle;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_phase_b && !state_nxt.lister_valid && (state_nxt.queue_count == '0) &&
+     !state_nxt.result_pending && (state_nxt.scan == SCAN_END)) |->
+      (32'(state_nxt.count) == 32'(i_flows));
+  endproperty
+  a_walker_idle :
+  assert property (p_walker_idle);
 
   // Check a found bucket finds room in the queue
   property p_queue_room;

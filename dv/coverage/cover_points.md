@@ -47,7 +47,10 @@ second form.
 | `cp_insert_into_held_bucket` | an insert joins the bucket of the window entry before it | rtl/sqm_head_window_insert.sv `if (ahead_slot.mark.same[INDEX]) begin` |
 | `cp_insert_all_held` | an insert arrives while every other flow of the class is held | rtl/sqm_head_window_insert.sv `end else if (i_inserting && all_held) begin` |
 | `cp_append_behind_held_tail` | an insert is appended behind the held tail of its bucket | rtl/sqm_head_window_insert.sv `end else if (i_inserting && behind_tail) begin` |
-| `cp_fetch_cancel` | an insert before the found buckets cancels the walker's queue | rtl/sqm_head_window_insert.sv `end else if (previous.below[INDEX]) begin` |
+| `cp_fetch_cancel` | a late restamp before the found buckets cancels the walker's queue | rtl/sqm_head_window_insert.sv `end else if (previous.below[INDEX]) begin` |
+| `cp_queue_ahead` | an insert before the found buckets is queued ahead of them | rtl/sqm_head_window_insert.sv `end else if (previous.below[INDEX] && !entry.late) begin` |
+| `cp_queue_after_search` | an insert behind the found buckets of an ended search is queued behind them | rtl/sqm_head_window_insert.sv `if ((walk.queue_count != 2'd2) && !entry.late) begin` |
+| `cp_stamp_before_late_lister` | a stamp goes before the late restamp that the walker lists next | rtl/sqm_head_window_insert.sv `end else if ((INDEX == 0) && walk.lister_late && walk.lister.same[INDEX]) begin` |
 | `cp_search_missed_insert` | an insert lands behind the window where the search has already passed | rtl/sqm_head_window_insert.sv `if ((walk.scan == SCAN_END)` |
 | `cp_window_overflow` | an insert into a full window pushes its last entry out | rtl/sqm_head_window_insert.sv `if (overflow) begin` |
 | `cp_weight_change_held` | a weight write reaches a flow held in a head window | cover property |
