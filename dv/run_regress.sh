@@ -33,15 +33,16 @@ build_flags=(--binary --timing --assert -Wall -Wno-fatal -O3 --output-split-cfun
 # Compile at -O2 instead of Verilator's -Os, which keeps the wide-vector
 # helpers as calls. A coverage build stays at -Os, because its larger code
 # missed the instruction cache more often at -O2 and ran slower. A mutant copy
-# keeps each module in C++ files of its own, so that ccache serves every
-# module but the changed one, and stays at -Os, because it is built far more
-# often than it runs. Such a build draws different random stimulus.
+# keeps each module in C++ files of its own, compiled one by one, so that
+# ccache serves every module but the changed one, and stays at -Os, because it
+# is built far more often than it runs. Such a build draws different random
+# stimulus.
 cover_files=()
 if [ "$coverage" = 1 ]; then
   build_flags+=(--coverage-line --coverage-user)
   cover_files=(dv/coverage/sqm_cover_points.sv)
 elif [ "${SEPARATE_MODULES:-0}" = 1 ]; then
-  build_flags+=(-fno-inline)
+  build_flags+=(-fno-inline --output-groups 0)
 else
   build_flags+=(-MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2")
 fi
