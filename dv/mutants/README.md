@@ -83,8 +83,9 @@ Each row gets its own copy of the working tree with the change applied, and its 
 Every test command also runs once on an unmodified copy, beside the mutants, and a mutant counts as
 killed only where that baseline passes. A top-level list stops at its first failing run. The copies
 share one ccache folder (`build/ccache`), and the top-level testbench of a copy is built with
-separate modules (`SEPARATE_MODULES=1`, Verilator's `-fno-inline`), so a mutant recompiles only
-the C++ of the module that it changes. Such a build orders its processes differently, so a seed
+separate modules whose files are compiled one by one (`SEPARATE_MODULES=1`, Verilator's
+`-fno-inline --output-groups 0`), so a mutant recompiles only the C++ of the module that it
+changes. Such a build orders its processes differently, so a seed
 draws other random stimulus than in the regression, and the baseline of each list is run on the
 same kind of build. The rows run in parallel, with at most `--jobs` tests at once, baselines included. Each test uses
 `JOBS` jobs (two by default) and has a wall-clock limit (`--timeout`, in seconds).
