@@ -102,7 +102,7 @@ machine, on the RTL of this repository unless the line says otherwise.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 119 runs: 118 pass, 1 known failure (the `loss_ratio` point listed in `dv/tests/cases/known_failures.txt`), on the RTL before the meters and LW were read as they are in the setup cycle. On the current RTL the two `load_read` lines and 20 other lines were run alone, and all pass | `make test` |
+| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 124 runs: 123 pass, 1 known failure (the `loss_ratio` point listed in `dv/tests/cases/known_failures.txt`) | `make test` |
 | Unit tests of the calendar and the loss calibration, conservation assertions in simulation | 6, 4 and 10 runs pass | `make test` |
 | Departure unit test against its own model, 15 cases on 8 classes with 1,024 buckets per zone and 4 classes with 4,096, one removal per slot where a case claims it | 37 runs pass | `make test` (`dv/unit/departure/run.sh`) |
 | Removals per slot, one backlogged flow of 64-byte packets, MAC always ready | 1.0000 (10,000 in 20,000 cycles), both builds | `make test` (`lone_flow_rate`) |
@@ -113,8 +113,8 @@ machine, on the RTL of this repository unless the line says otherwise.
 | Flow-table reads and weight writes every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles (30 reads and 30 writes), 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
 | Calendar search returns the earliest set bucket half in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 cycles | `make formal` |
-| Line and branch coverage of the RTL | 99.8 % of lines, 99.2 % of branches (`sqm_head_window.sv` 98.1 % and 97.4 %), 36 of 38 cover points | `make coverage` |
-| Mutants (deliberate one-line faults on copies) | 30 rows: 26 killed, 3 proved equivalent (m012 and m036 by eqy, m043 by a SymbiYosys miter with a checked invariant), 1 waived (m046, a field that the top level drops). m002, m011, m018 and m045 left the table when the head window was rewritten, m015 and m030 when the calendar gained half bits, and m046 to m051 were drawn in their place | `make mutants` |
+| Line and branch coverage of the RTL | 99.6 % of lines, 99.4 % of branches (the head window's files `sqm_head_window.sv`, `sqm_head_window_plan.sv` and `sqm_head_window_insert.sv` at 100 %, 100 % and 94.7 % of lines, 100 %, 97.8 % and 98.1 % of branches), 39 of 41 cover points | `make coverage` |
+| Mutants (deliberate one-line faults on copies) | 30 rows: 26 killed, 3 proved equivalent (m012 and m036 by eqy, m043 by a SymbiYosys miter with a checked invariant), 1 waived (m046, a field that the top level drops). m002, m011, m018 and m045 left the table when the head window was rewritten, m015 and m030 when the calendar gained half bits, and m046 to m051 were drawn in their place. m005, m049 and m050 moved with their lines when the head window was split into three files | `make mutants` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types, flow entries written through its field macros | 84 registers (default) and 48 (minimum), every value and access type as the header gives | `make test` (`register_header`) |
 | Completion of an access whose setup phase is cycle 0 after a reset under traffic, 8 resets per run, both builds | register read or write in cycle 1, flow-table read or write in cycle `INIT_CYCLES` + 3, a descriptor valid from cycle 0 transferred in cycle `INIT_CYCLES` | `make test` (`reset_first_cycle`) |
 | Exact schedule at the default build: the 20 acceptance seeds, each with three resets under traffic and 200,000 packets after the last (about 300,000 in all), inverse weights from 1/256 to above 100,000, random MAC stalls | all 20 pass, 0 mismatches, 877 to 1,777 s a seed on a shared 8-core machine, on the RTL before the head window and the departure were split, the calendar's two first-set searches merged and the meter and loss weight reads simplified (see the known issues). The 10 further seeds of the list without resets were not run on it | `make long` (the 20 reset lines of `dv/tests/cases/long.txt`, split over two runs of `dv/run_regress.sh`) |
