@@ -117,47 +117,27 @@ Verification
   no reason, so no test at the ports can kill it, and the equivalence script
   proves mutants inside their own unit, where the field is an output. Its
   reason is in ``dv/mutants/known_survivors.txt``.
-* The CI time on two cores was measured once, with
-  ``time taskset -c 0,1 .ci/run`` on a clean clone of the previous release
-  (71 minutes, 128 minutes of user CPU time, every target passing). It has
-  not been measured on this release, which added the departure unit test and
-  22 regression runs. The coverage builds of this release also simulate
-  about 1.8 times slower (``all_classes`` seed 1 at the default size, 33 s
-  against 18 s, run alone). A profile of the minimum build puts about two
-  thirds of a run in the head windows and the calendar, and a coverage
-  build spends a larger part in the branch counters of the calendar's
-  per-word registers (see Simulation speed in ``dv/README.md``). Builds
-  without coverage are now compiled at ``-O2``, which took a quarter off the
-  CPU time of the runs timed there. The coverage builds that ``make test`` runs stay at
-  ``-Os``, because at ``-O2`` they missed the instruction cache more often
-  and ran about a quarter slower, so the CI time does not change. The compile time at
-  ``-O2`` was not measured on an idle machine. Under the load of those runs
-  a ``min`` testbench without coverage took 261 s to build against 116 s at
-  ``-Os`` earlier under lighter load, and every mutant run builds such a
-  testbench, with ccache reusing only the files that its fault leaves
-  unchanged. The ratio between
-  coverage and plain builds at the default size was not measured again. The
-  8-core run of this release used 249
-  minutes of user CPU time, so a two-core run is expected to take well over
-  the 71 minutes of the previous release and may come close to 120 minutes.
-  Much of the build time is one C++ function of about 173,000 lines, the
-  testbench's process that selects and runs the test, into which Verilator
-  inlines every test task. GCC took about 15 minutes of CPU time on it in
-  each build of the testbench for ``make long``. Running each test in a process of its own was tried: the
-  build then took under two minutes, but the random stimulus of a seed
-  changed although the test process took over the random state of the
-  selection process, so the change was not kept.
+* ``.ci/run`` limited to two cores (``time taskset -c 0,1 .ci/run``) takes
+  @TWO_KI@. Most of its CPU time goes to
+  the 124 simulations of the regression on coverage builds, the two coverage
+  builds of the testbench and the mutant copies. Coverage builds simulate
+  more slowly than plain ones, largely because of the line counters of the
+  calendar's per-word registers (see Simulation speed in ``dv/README.md``),
+  and they stay at ``-Os`` because they ran slower at ``-O2``. The mutant
+  baselines also run the calendar, departure and loss-calibration unit tests
+  a second time beside ``make test``. A run on all eight cores was not
+  measured on this release, only one on six (27 minutes).
 * The conservation proof is bounded at 34 cycles, which reaches only the
   first packets that leave the block. k-induction does not converge. Full
   discards are not reached at that size, because the full mark lies below
   zero cells.
-* ``make long`` was run for its 20 acceptance seeds (all 20 pass) and the
-  16 lines of ``dv/tests/cases/params.txt`` (all pass) on the RTL before the
-  head window and the departure were split into smaller modules, the two
-  first-set searches of the calendar were merged and the meter and loss
-  weight reads lost their next-cycle ports. It was not run again after
-  those changes, which ``make test`` covers. Its 10 further seeds without
-  resets were not run on either.
+* ``make long`` was last run whole for its 20 acceptance seeds (all pass)
+  and the 16 lines of ``dv/tests/cases/params.txt`` (all pass) on the RTL
+  before the head window fix of ``walker_contention``, the split of the head
+  window and the departure into smaller modules, the merged first-set search
+  of the calendar and the simpler meter and loss weight reads. On the current
+  RTL 12 of the 20 acceptance seeds were run, and all pass. The other 8, the
+  parameter ends and the 10 further seeds without resets were not run on it.
 
 Sign-off
 --------

@@ -69,7 +69,9 @@ Every target runs its independent steps in parallel on `nproc` cores. The
 regression runs on Verilator builds with line, branch and cover-point
 counters, so `make coverage` merges the counts of the `make test` runs and
 builds and runs nothing again. Verilator builds go through ccache
-(`build/ccache`), which the mutant copies share.
+(`build/ccache`), which the mutant copies share. A mutant copy builds the
+testbench with each module in files of its own, so it recompiles only the
+module that its fault changes.
 
 ## Continuous integration
 
@@ -84,16 +86,16 @@ the last line is the test summary. No run has been moved out of CI.
 
 | Command | Cores | Wall time |
 |---|---|---|
-| `time .ci/run` | 8 | 48 minutes (2,869 s, 249 minutes of user CPU time), every target passing |
-| `time taskset -c 0,1 .ci/run` | 2 | 71 minutes (4,265 s, 128 minutes of user CPU time) on the previous release, every target passing; not measured on this release |
+| `time taskset -c 2-7 .ci/run` | 6 | 27 minutes (1,630 s, 147 minutes of user CPU time), every target passing |
+| `time taskset -c 0,1 .ci/run` | 2 | @TWO@ |
 
-Both runs were made on a clean clone with an empty `HOME`. The 8-core run
-shared the machine with a `make loss` run of two jobs, and with the build of
-`make long` in its last twelve minutes. `make test` took 31 minutes and
-`make mutants`, the last target to finish, 48. The two-core run of the
-previous release took 71 minutes with the machine otherwise lightly loaded.
-This release simulates more slowly (see the known issues), so its two-core
-time is expected to be higher.
+Both runs were made at the same time on clean clones of one commit with an
+empty `HOME`, the two-core run on cores 0 and 1 of the 8-core machine and the
+six-core run on cores 2 to 7. A run on all eight cores was not measured on
+this release. In the six-core run `make test` took 27 minutes and
+`make mutants` 23. Most of the CPU time goes to the 124 simulations of the
+regression, the two coverage builds of the testbench (the default size takes
+about 11 minutes of CPU time) and the mutant copies.
 
 ## Measured results
 
@@ -117,8 +119,8 @@ machine, on the RTL of this repository unless the line says otherwise.
 | Mutants (deliberate one-line faults on copies) | 30 rows: 26 killed, 3 proved equivalent (m012 and m036 by eqy, m043 by a SymbiYosys miter with a checked invariant), 1 waived (m046, a field that the top level drops). m002, m011, m018 and m045 left the table when the head window was rewritten, m015 and m030 when the calendar gained half bits, and m046 to m051 were drawn in their place. m005, m049 and m050 moved with their lines when the head window was split into three files | `make mutants` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types, flow entries written through its field macros | 84 registers (default) and 48 (minimum), every value and access type as the header gives | `make test` (`register_header`) |
 | Completion of an access whose setup phase is cycle 0 after a reset under traffic, 8 resets per run, both builds | register read or write in cycle 1, flow-table read or write in cycle `INIT_CYCLES` + 3, a descriptor valid from cycle 0 transferred in cycle `INIT_CYCLES` | `make test` (`reset_first_cycle`) |
-| Exact schedule at the default build: the 20 acceptance seeds, each with three resets under traffic and 200,000 packets after the last (about 300,000 in all), inverse weights from 1/256 to above 100,000, random MAC stalls | all 20 pass, 0 mismatches, 877 to 1,777 s a seed on a shared 8-core machine, on the RTL before the head window and the departure were split, the calendar's two first-set searches merged and the meter and loss weight reads simplified (see the known issues). The 10 further seeds of the list without resets were not run on it | `make long` (the 20 reset lines of `dv/tests/cases/long.txt`, split over two runs of `dv/run_regress.sh`) |
-| Mixed parameter ends, every transfer and register read compared with the model: `flows_max` (16,384 flows, 2,048 cells, 4 delay classes, 1,024 buckets) and `cells_max` (1,024 flows, 16,384 cells, 2 delay classes, 4,096 buckets) | 16 of 16 pass, 8 runs on each build, on the same RTL as the acceptance seeds | `make long` (`dv/tests/cases/params.txt`), run alone with `dv/run_regress.sh` |
+| Exact schedule at the default build: the 20 acceptance seeds, each with three resets under traffic and 200,000 packets after the last (about 300,000 in all), inverse weights from 1/256 to above 100,000, random MAC stalls | on this RTL, 12 of the 20 seeds (101 to 110, 121 and 122) pass, 0 mismatches, 642 to 1,048 s a seed. All 20 passed on the RTL before the head window fix of `walker_contention`, the split of the head window and the departure, the merged first-set search and the simpler meter and loss weight reads. The other 8 seeds and the 10 further seeds of the list without resets were not run on this RTL | `make long` (the reset lines of `dv/tests/cases/long.txt`, run with `dv/run_regress.sh`) |
+| Mixed parameter ends, every transfer and register read compared with the model: `flows_max` (16,384 flows, 2,048 cells, 4 delay classes, 1,024 buckets) and `cells_max` (1,024 flows, 16,384 cells, 2 delay classes, 4,096 buckets) | 16 of 16 pass, 8 runs on each build, on the RTL before the head window fix and the other changes named in the row above | `make long` (`dv/tests/cases/params.txt`), run alone with `dv/run_regress.sh` |
 
 
 ### Timing
