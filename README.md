@@ -137,7 +137,10 @@ parameters only. The same run with one list per bucket gave 123,250 cells,
 +738.7 ps into registers, +1,692.9 ps from register to register and -221.9 ps
 into outputs. The rows of `sqm_head_window`, `sqm_departure_fetch`,
 `sqm_departure_apply` and `sqm_queue_mem` were measured before two lists per
-bucket added the half to their positions, and have not been run again.
+bucket added the half to their positions, and have not been run again. The
+`sqm_head_window` row is the whole window before it was split into
+`sqm_head_window`, `sqm_head_window_plan` and `sqm_head_window_insert` and
+before the walker fix of `walker_contention`.
 
 | Unit | Cells | Into registers (ps) | Register to register (ps) | Into outputs (ps) |
 |---|---|---|---|---|
@@ -167,8 +170,9 @@ its share of the offered packets, over the flows with 200 pushouts or more.
 The requirement allows 5 %, 10 % and 5 %. At every load that was checked,
 `LOSS_WEIGHT` equalled the reference model's value and lay within 1.6e-5 of
 the formula computed in double precision from the meters read over APB. The
-grid below was run on the RTL of this release. The two points of the grid that
-`make test` runs pass or fail as the grid did.
+grid below was run on the RTL before the head window fix of
+`walker_contention` and was not run again after it. The two points of the
+grid that `make test` runs pass or fail as the grid did.
 
 | Target | Mix | Delay classes | Ratio measured | Bound | Ratio check | Class spread, low / high | Worst flow share error | Loss weight loads checked | Run |
 |---|---|---|---|---|---|---|---|---|---|
