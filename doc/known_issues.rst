@@ -118,8 +118,9 @@ Verification
   proves mutants inside their own unit, where the field is an output. Its
   reason is in ``dv/mutants/known_survivors.txt``.
 * ``.ci/run`` limited to two cores (``time taskset -c 0,1 .ci/run``) takes
-  @TWO_KI@. Most of its CPU time goes to
-  the 124 simulations of the regression on coverage builds, the two coverage
+  84 minutes (5,021 s, 156 minutes of user CPU time, every target passing),
+  under the 100 minutes asked for but by 16 minutes only. Most of its CPU
+  time goes to the 124 simulations of the regression on coverage builds, the two coverage
   builds of the testbench and the mutant copies. Coverage builds simulate
   more slowly than plain ones, largely because of the line counters of the
   calendar's per-word registers (see Simulation speed in ``dv/README.md``),

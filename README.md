@@ -87,13 +87,15 @@ the last line is the test summary. No run has been moved out of CI.
 | Command | Cores | Wall time |
 |---|---|---|
 | `time taskset -c 2-7 .ci/run` | 6 | 27 minutes (1,630 s, 147 minutes of user CPU time), every target passing |
-| `time taskset -c 0,1 .ci/run` | 2 | @TWO@ |
+| `time taskset -c 0,1 .ci/run` | 2 | 84 minutes (5,021 s, 156 minutes of user CPU time), every target passing |
 
 Both runs were made at the same time on clean clones of one commit with an
 empty `HOME`, the two-core run on cores 0 and 1 of the 8-core machine and the
 six-core run on cores 2 to 7. A run on all eight cores was not measured on
 this release. In the six-core run `make test` took 27 minutes and
-`make mutants` 23. Most of the CPU time goes to the 124 simulations of the
+`make mutants` 23. In the two-core run the testbench builds shared the two
+cores with the mutants, the proofs and elaboration, so the regression's
+simulations started close to an hour into the run. Most of the CPU time goes to the 124 simulations of the
 regression, the two coverage builds of the testbench (the default size takes
 about 11 minutes of CPU time) and the mutant copies.
 
