@@ -132,13 +132,12 @@ Verification
   first packets that leave the block. k-induction does not converge. Full
   discards are not reached at that size, because the full mark lies below
   zero cells.
-* ``make long`` was last run whole for its 20 acceptance seeds (all pass)
-  and the 16 lines of ``dv/tests/cases/params.txt`` (all pass) on the RTL
-  before the head window fix of ``walker_contention``, the split of the head
-  window and the departure into smaller modules, the merged first-set search
-  of the calendar and the simpler meter and loss weight reads. On the current
-  RTL 12 of the 20 acceptance seeds were run, and all pass. The other 8, the
-  parameter ends and the 10 further seeds without resets were not run on it.
+* ``make long`` was run on this RTL for its 20 acceptance seeds (all pass).
+  The 16 lines of ``dv/tests/cases/params.txt`` last ran (all pass) on the
+  RTL before the head window fix of ``walker_contention``, the split of the
+  head window and the departure into smaller modules, the merged first-set
+  search of the calendar and the simpler meter and loss weight reads. The 10
+  further seeds without resets were not run on either.
 
 Sign-off
 --------

@@ -121,8 +121,8 @@ machine, on the RTL of this repository unless the line says otherwise.
 | Mutants (deliberate one-line faults on copies) | 30 rows: 26 killed, 3 proved equivalent (m012 and m036 by eqy, m043 by a SymbiYosys miter with a checked invariant), 1 waived (m046, a field that the top level drops). m002, m011, m018 and m045 left the table when the head window was rewritten, m015 and m030 when the calendar gained half bits, and m046 to m051 were drawn in their place. m005, m049 and m050 moved with their lines when the head window was split into three files | `make mutants` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types, flow entries written through its field macros | 84 registers (default) and 48 (minimum), every value and access type as the header gives | `make test` (`register_header`) |
 | Completion of an access whose setup phase is cycle 0 after a reset under traffic, 8 resets per run, both builds | register read or write in cycle 1, flow-table read or write in cycle `INIT_CYCLES` + 3, a descriptor valid from cycle 0 transferred in cycle `INIT_CYCLES` | `make test` (`reset_first_cycle`) |
-| Exact schedule at the default build: the 20 acceptance seeds, each with three resets under traffic and 200,000 packets after the last (about 300,000 in all), inverse weights from 1/256 to above 100,000, random MAC stalls | on this RTL, 12 of the 20 seeds (101 to 110, 121 and 122) pass, 0 mismatches, 642 to 1,048 s a seed. All 20 passed on the RTL before the head window fix of `walker_contention`, the split of the head window and the departure, the merged first-set search and the simpler meter and loss weight reads. The other 8 seeds and the 10 further seeds of the list without resets were not run on this RTL | `make long` (the reset lines of `dv/tests/cases/long.txt`, run with `dv/run_regress.sh`) |
-| Mixed parameter ends, every transfer and register read compared with the model: `flows_max` (16,384 flows, 2,048 cells, 4 delay classes, 1,024 buckets) and `cells_max` (1,024 flows, 16,384 cells, 2 delay classes, 4,096 buckets) | 16 of 16 pass, 8 runs on each build, on the RTL before the head window fix and the other changes named in the row above | `make long` (`dv/tests/cases/params.txt`), run alone with `dv/run_regress.sh` |
+| Exact schedule at the default build: the 20 acceptance seeds, each with three resets under traffic and 200,000 packets after the last (about 300,000 in all), inverse weights from 1/256 to above 100,000, random MAC stalls | all 20 pass on this RTL, 0 mismatches, 642 to 1,255 s a seed. The 10 further seeds of the list without resets were not run on this RTL | `make long` (the 20 reset lines of `dv/tests/cases/long.txt`, split over two runs of `dv/run_regress.sh`) |
+| Mixed parameter ends, every transfer and register read compared with the model: `flows_max` (16,384 flows, 2,048 cells, 4 delay classes, 1,024 buckets) and `cells_max` (1,024 flows, 16,384 cells, 2 delay classes, 4,096 buckets) | 16 of 16 pass, 8 runs on each build, on the RTL before the head window fix of `walker_contention`, the split of the head window and the departure, the merged first-set search and the simpler meter and loss weight reads | `make long` (`dv/tests/cases/params.txt`), run alone with `dv/run_regress.sh` |
 
 
 ### Timing
