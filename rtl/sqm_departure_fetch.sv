@@ -125,63 +125,81 @@ module sqm_departure_fetch
     finish_t        base;
   } append_step_t;
 
-  logic         fetch_any;
-  class_id_t    fetch_class;
-  flow_id_t     fetch_flow;
-  position_t    fetch_position;
-  logic         search_any;
-  class_id_t    search_class;
-  class_id_t    result_class;
-  logic         result_taken;
-  fetch_slot_t  fetch_r;
-  logic         first_r;
-  class_id_t    first_class_r;
-  position_t    first_position_r;
+  logic                           fewer            [NUM_CLASSES][NUM_CLASSES];
+  logic         [NUM_CLASSES-1:0] fetch_win;
+  logic         [NUM_CLASSES-1:0] search_win;
+  logic                           fetch_any;
+  class_id_t                      fetch_class;
+  flow_id_t                       fetch_flow;
+  position_t                      fetch_position;
+  logic                           search_any;
+  class_id_t                      search_class;
+  class_id_t                      result_class;
+  logic                           result_taken;
+  fetch_slot_t                    fetch_r;
+  logic                           first_r;
+  class_id_t                      first_class_r;
+  position_t                      first_position_r;
   // Only the class and flow of a filled entry are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  fetch_slot_t  fill_r;
+  fetch_slot_t                    fill_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  finish_t      fill_finish_r;
-  logic         after_read;
-  next_tag_t    after_tag_r;
-  next_step_t   walker_step_r;
-  next_sum_t    walker_sum_r;
-  finish_t      walker_sum;
-  logic         append_hit;
-  logic         append_pending;
-  finish_t      append_base;
-  append_step_t append_step_r;
-  next_sum_t    append_sum_r;
+  finish_t                        fill_finish_r;
+  logic                           after_read;
+  next_tag_t                      after_tag_r;
+  next_step_t                     walker_step_r;
+  next_sum_t                      walker_sum_r;
+  finish_t                        walker_sum;
+  logic                           append_hit;
+  logic                           append_pending;
+  finish_t                        append_base;
+  append_step_t                   append_step_r;
+  next_sum_t                      append_sum_r;
 
-  // Arbitrate the fetch and the search, fewest held entries first
+  // Rank the classes by held entries, ties to the lower class
   always_comb begin
-    logic [WINDOW_COUNT_W-1:0] best_fetch;
-    logic [WINDOW_COUNT_W-1:0] best_search;
-    fetch_any    = 1'b0;
-    fetch_class  = '0;
-    search_any   = 1'b0;
-    search_class = '0;
-    best_fetch   = '0;
-    best_search  = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (i_phase_a && i_fetch_req[c] && (!fetch_any || (i_window_count[c] < best_fetch))) begin
-        fetch_any   = 1'b1;
-        fetch_class = class_id_t'(c);
-        best_fetch  = i_window_count[c];
-      end
-      if (i_search_req[c] && (!search_any || (i_window_count[c] < best_search))) begin
-        search_any   = 1'b1;
-        search_class = class_id_t'(c);
-        best_search  = i_window_count[c];
+      for (int d = 0; d < NUM_CLASSES; d++) begin
+        if (c < d) begin
+          fewer[c][d] = i_window_count[c] <= i_window_count[d];
+        end else begin
+          fewer[c][d] = i_window_count[c] < i_window_count[d];
+        end
       end
     end
+  end
+
+  // Grant the fetch and the search by all-pairs compares
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      fetch_win[c]  = i_phase_a && i_fetch_req[c];
+      search_win[c] = i_search_req[c];
+      for (int d = 0; d < NUM_CLASSES; d++) begin
+        if (d != c) begin
+          fetch_win[c]  = fetch_win[c] && !(i_phase_a && i_fetch_req[d] && !fewer[c][d]);
+          search_win[c] = search_win[c] && !(i_search_req[d] && !fewer[c][d]);
+        end
+      end
+    end
+  end
+
+  // Select the granted requests
+  always_comb begin
+    fetch_any      = fetch_win != '0;
+    search_any     = search_win != '0;
+    fetch_class    = '0;
+    search_class   = '0;
     fetch_flow     = '0;
     fetch_position = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      o_search_grant[c] = search_any && (search_class == class_id_t'(c));
-      if (fetch_class == class_id_t'(c)) begin
-        fetch_flow     = i_fetch_flow[c];
-        fetch_position = i_fetch_pos[c];
+      o_search_grant[c] = search_win[c];
+      if (fetch_win[c]) begin
+        fetch_class    = fetch_class | class_id_t'(c);
+        fetch_flow     = fetch_flow | i_fetch_flow[c];
+        fetch_position = fetch_position | i_fetch_pos[c];
+      end
+      if (search_win[c]) begin
+        search_class = search_class | class_id_t'(c);
       end
     end
   end
@@ -221,11 +239,11 @@ module sqm_departure_fetch
     o_search_start_bucket = '0;
     o_search_start_half   = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (search_class == class_id_t'(c)) begin
-        o_search_cur_zone     = i_zone[c];
-        o_search_start_zone   = i_search_start[c].zone;
-        o_search_start_bucket = i_search_start[c].bucket[BUCKET_W-1:0];
-        o_search_start_half   = i_search_start[c].half;
+      if (search_win[c]) begin
+        o_search_cur_zone     = o_search_cur_zone | i_zone[c];
+        o_search_start_zone   = o_search_start_zone | i_search_start[c].zone;
+        o_search_start_bucket = o_search_start_bucket | i_search_start[c].bucket[BUCKET_W-1:0];
+        o_search_start_half   = o_search_start_half | i_search_start[c].half;
       end
     end
   end
@@ -423,6 +441,17 @@ module sqm_departure_fetch
   end
 
 `ifndef SYNTHESIS
+
+  // Check at most one class wins each grant
+  property p_one_grant;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        fetch_win
+    ) && $onehot0(
+        search_win
+    );
+  endproperty
+  a_one_grant :
+  assert property (p_one_grant);
 
   // Check search results arrive in phase A
   property p_result_phase;
