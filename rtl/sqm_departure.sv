@@ -46,9 +46,9 @@ module sqm_departure
     output out_desc_t o_pushout_desc,
 
     // Transmit queue
-    output logic      o_tx_valid,
-    input  logic      i_tx_ready,
-    output out_desc_t o_tx_desc,
+    output logic     o_tx_valid,
+    input  logic     i_tx_ready,
+    output tx_desc_t o_tx_desc,
 
     // Virtual time
     output logic      o_vt_step1_valid,
@@ -221,7 +221,7 @@ module sqm_departure
   adm_cand_t     cand_r;
   logic          tx_credit;
   logic          tx_entry_valid;
-  out_desc_t     tx_entry;
+  tx_desc_t      tx_entry;
 
   // Phase B effects
   logic          victim_valid;

@@ -104,7 +104,7 @@ module sqm_departure_apply
     output out_desc_t    o_pushout_desc,
     output slot_events_t o_events,
     output logic         o_tx_entry_valid,
-    output out_desc_t    o_tx_entry
+    output tx_desc_t     o_tx_entry
 );
 
   // Newly backlogged flow waiting for its stamp
@@ -470,8 +470,7 @@ module sqm_departure_apply
           handle: victim.handle,
           length: victim.length,
           flow : victim.flow,
-          class_id: i_removal_class,
-          reason: REASON_PUSHOUT_FULL
+          class_id: i_removal_class
       };
 
   assign o_victim_valid = victim_valid;

@@ -8,27 +8,27 @@ module sqm_departure_tx
     input logic i_phase_b,
 
     // Departure decided in phase A, its entry known in phase B
-    input  logic      i_depart,
-    output logic      o_credit,
-    input  logic      i_entry_valid,
-    input  out_desc_t i_entry,
+    input  logic     i_depart,
+    output logic     o_credit,
+    input  logic     i_entry_valid,
+    input  tx_desc_t i_entry,
 
-    output logic      o_tx_valid,
-    input  logic      i_tx_ready,
-    output out_desc_t o_tx_desc
+    output logic     o_tx_valid,
+    input  logic     i_tx_ready,
+    output tx_desc_t o_tx_desc
 );
 
   localparam logic [3:0] ALL_CREDITS = 4'(TX_DEPTH);
   localparam int unsigned CREDIT_DELAY = CREDIT_LATENCY - 1;
 
-  logic                         transfer;
-  logic      [CREDIT_DELAY-1:0] transfer_r;
-  logic      [             3:0] credits_r;
-  logic                         stage_valid_r;
-  out_desc_t                    stage_r;
-  logic                         push;
-  logic                         empty;
-  logic                         full;
+  logic                        transfer;
+  logic     [CREDIT_DELAY-1:0] transfer_r;
+  logic     [             3:0] credits_r;
+  logic                        stage_valid_r;
+  tx_desc_t                    stage_r;
+  logic                        push;
+  logic                        empty;
+  logic                        full;
 
   // Return a credit CREDIT_LATENCY cycles after its transfer
   assign transfer = o_tx_valid && i_tx_ready;
@@ -63,7 +63,7 @@ module sqm_departure_tx
   assign push = i_phase_b && stage_valid_r;
 
   sqm_fifo #(
-      .WIDTH($bits(out_desc_t)),
+      .WIDTH($bits(tx_desc_t)),
       .DEPTH(TX_DEPTH)
   ) u_queue (
       .i_clk      (i_clk),

@@ -109,6 +109,14 @@ package sqm_pkg;
     reason_e reason;
   } out_desc_t;
 
+  // Output descriptor of the transmit stream
+  typedef struct packed {
+    handle_t handle;
+    length_t length;
+    flow_id_t flow;
+    class_id_t class_id;
+  } tx_desc_t;
+
   // Per-slot events for the counters
   typedef struct packed {
     logic      admit;

@@ -119,7 +119,7 @@ module sqm_top
   out_desc_t                       pushout_desc;
   // The transmit entry carries no reason.
   /* verilator lint_off UNUSEDSIGNAL */
-  out_desc_t                       tx_desc;
+  tx_desc_t                        tx_desc;
   /* verilator lint_on UNUSEDSIGNAL */
   out_desc_t                       disc_desc;
 

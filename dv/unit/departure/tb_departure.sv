@@ -94,7 +94,7 @@ module tb_departure
   logic                                    pushout_valid;
   out_desc_t                               pushout_desc;
   logic                                    tx_valid;
-  out_desc_t                               tx_desc;
+  tx_desc_t                                tx_desc;
   slot_events_t                            events;
   logic            [      NUM_CLASSES-1:0] class_nonempty;
 
@@ -626,6 +626,15 @@ module tb_departure
     return entry;
   endfunction
 
+  function automatic expected_t seen_transmit(tx_desc_t desc);
+    expected_t entry;
+    entry.handle   = desc.handle;
+    entry.length   = desc.length;
+    entry.flow     = desc.flow;
+    entry.class_id = desc.class_id;
+    return entry;
+  endfunction
+
   function automatic bit same_entry(expected_t expected, expected_t seen);
     return expected.handle == seen.handle && expected.length == seen.length &&
         expected.flow == seen.flow && expected.class_id == seen.class_id;
@@ -824,9 +833,9 @@ module tb_departure
       if (tx_valid && tx_ready) begin
         transfer_cycles.push_back(cycle_index);
         if (expected_tx.size() == 0) begin
-          report("transmit", "nothing", describe(seen_entry(tx_desc)));
-        end else if (!same_entry(expected_tx[0], seen_entry(tx_desc))) begin
-          report("transmit", describe(expected_tx[0]), describe(seen_entry(tx_desc)));
+          report("transmit", "nothing", describe(seen_transmit(tx_desc)));
+        end else if (!same_entry(expected_tx[0], seen_transmit(tx_desc))) begin
+          report("transmit", describe(expected_tx[0]), describe(seen_transmit(tx_desc)));
           void'(expected_tx.pop_front());
         end else begin
           void'(expected_tx.pop_front());
