@@ -211,6 +211,25 @@ package sqm_departure_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Queue a found bucket at a place, moving the one held there behind it. The queue keeps two
+  // buckets, so a bucket moved past the second place drops out.
+  function automatic walk_t queue_found(input walk_t walk, input logic place, input mark_t mark,
+                                        input flow_id_t first);
+    walk_t result;
+    result = walk;
+    if (!place) begin
+      result.queue_1       = walk.queue_0;
+      result.queue_first_1 = walk.queue_first_0;
+      result.queue_0       = mark;
+      result.queue_first_0 = first;
+    end else begin
+      result.queue_1       = mark;
+      result.queue_first_1 = first;
+    end
+    result.queue_count = (walk.queue_count == 2'd2) ? 2'd2 : walk.queue_count + 1'b1;
+    return result;
+  endfunction
+
   // Last position held or found so far
   function automatic logic last_known(input logic held, input mark_t held_mark,
                                       input logic lister_valid, input mark_t lister_mark,

@@ -155,14 +155,10 @@ module sqm_head_window_insert
           end else if (previous.below[INDEX] && !entry.late) begin
             // Queue the insert ahead of the found buckets. Search again from the first of them
             // when the second one has no room or a search for it is in flight.
-            walk.queue_1       = walk.queue_0;
-            walk.queue_first_1 = walk.queue_first_0;
-            walk.queue_0       = entry.mark;
-            walk.queue_first_0 = entry.flow;
             if ((walk.queue_count == 2'd2) || (walk.scan == SCAN_FLIGHT)) begin
-              walk = scan_after(walk, walk.queue_1);
+              walk = scan_after(walk, walk.queue_0);
             end
-            walk.queue_count = 2'd2;
+            walk = queue_found(walk, 1'b0, entry.mark, entry.flow);
           end else if (previous.below[INDEX]) begin
             walk.queue_count = '0;
             walk = scan_after(walk, walk.lister);
@@ -181,9 +177,8 @@ module sqm_head_window_insert
               walk = scan_after(walk, walk.queue_0);
             end else begin
               // Queue the insert in place of the second found bucket and search on from it
-              walk.queue_1       = entry.mark;
-              walk.queue_first_1 = entry.flow;
-              walk               = scan_after(walk, entry.mark);
+              walk = queue_found(walk, 1'b1, entry.mark, entry.flow);
+              walk = scan_after(walk, entry.mark);
             end
           end
         end else begin
@@ -199,14 +194,7 @@ module sqm_head_window_insert
         end else if (previous.below[INDEX] && (walk.scan == SCAN_END)) begin
           if ((walk.queue_count != 2'd2) && !entry.late) begin
             // Queue the insert as the next list, because the ended search found none before it
-            if (walk.queue_count == '0) begin
-              walk.queue_0       = entry.mark;
-              walk.queue_first_0 = entry.flow;
-            end else begin
-              walk.queue_1       = entry.mark;
-              walk.queue_first_1 = entry.flow;
-            end
-            walk.queue_count = walk.queue_count + 1'b1;
+            walk = queue_found(walk, walk.queue_count[0], entry.mark, entry.flow);
           end else begin
             void'(last_known(
                 occupied,

@@ -289,14 +289,7 @@ module sqm_head_window_plan
 
     // Move a found bucket into the lister or the queue
     if (walk.result_pending && i_first_valid && !i_restart) begin
-      if (walk.queue_count == '0) begin
-        walk.queue_0       = walk.result;
-        walk.queue_first_0 = i_first_flow;
-      end else begin
-        walk.queue_1       = walk.result;
-        walk.queue_first_1 = i_first_flow;
-      end
-      walk.queue_count    = walk.queue_count + 1'b1;
+      walk                = queue_found(walk, walk.queue_count[0], walk.result, i_first_flow);
       walk.result_pending = 1'b0;
     end
     if (!walk.lister_valid && (walk.queue_count != '0)) begin
