@@ -113,6 +113,17 @@ long: check-filelist
 loss: check-filelist
 	BUILD_DIR=$(BUILD_DIR)/loss RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/loss_grid.txt
 
+# Seed ranges of walker_contention, 1,000 at the minimum build and 100 at the default
+# build (outside CI). WALKER_SEEDS_MAX limits the runs per configuration.
+WALKER_SEEDS_MAX ?= 0
+.PHONY: walker-seeds
+walker-seeds: check-filelist
+	@mkdir -p $(BUILD_DIR)/walker
+	awk -v most=$(WALKER_SEEDS_MAX) '!/^#/ && NF { n = 0; for (s = $$3; s <= $$4 && (most == 0 || n < most); s++) { \
+	  line = $$1 " " $$2 " " s; for (i = 5; i <= NF; i++) line = line " " $$i; print line; n++ } }' \
+	  dv/tests/cases/walker_seeds.txt >$(BUILD_DIR)/walker/seeds.txt
+	BUILD_DIR=$(BUILD_DIR)/walker RUN_TIMEOUT=3600 dv/run_regress.sh $(BUILD_DIR)/walker/seeds.txt
+
 # Run every proof, each in its own folder
 formal: $(FORMAL_TARGETS)
 	@test -n "$(FORMAL_PROOFS)" || { echo "FAIL: no proof under formal/"; exit 1; }

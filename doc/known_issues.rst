@@ -8,22 +8,14 @@ Design
 ------
 
 * Timing is not closed. The EDD choice, the admission checks, the discard
-  choice and the head windows now come from registered keys, registered
-  compare results, all-pairs compare matrices and one level of position
-  compares, but two parts of the slot loop are not yet within one compare
-  level per cycle:
-
-  * The walker serves the class with the fewest held entries through a
-    serial chain in ``sqm_departure_fetch`` (-600.2 ps from its inputs in a
-    unit run, +463.3 ps between its registers).
-  * When a pushed-out head has no next packet and its flow gets an admission
-    in the same slot, the new head's bucket is derived in the removal's
-    cycle.
-
-  The unit runs of ``sqm_virtual_time``, ``sqm_departure_apply``,
+  choice, the walker's grants and the head windows come from registered keys,
+  registered compare results, all-pairs compare matrices and one level of
+  position compares. The unit runs of ``sqm_virtual_time``, ``sqm_departure_apply``,
   ``sqm_admission`` and ``sqm_head_window`` fail on input-to-output paths
   (-423.2 ps, -444.9 ps, -198.4 ps and -853.2 ps) that only the full run can
-  confirm. In ``sqm_head_window`` these end at ``o_head_source``,
+  confirm. So does ``sqm_departure_fetch``, by -90.1 ps from ``i_bucket_shift``
+  to the bucket of a next finish time (``o_place``) and by -45.9 ps from the
+  held counts to the granted fetch. In ``sqm_head_window`` these end at ``o_head_source``,
   ``o_head_valid_next``, ``o_append_hit`` and ``o_append_base``, and every
   path into its registers meets the period. ``sqm_calendar``, synthesized
   alone at 4 classes and 1,024 buckets per zone, fails by 288.8 ps on the

@@ -498,8 +498,14 @@ An admission right behind a removed head (the same flow in step 1 and step 2,
 or step 2 and step 3) is added by the head's finisher in the decision cycle,
 which already takes the candidate's product when the head has no packet after
 its next one. When a pushed-out head has no next packet, the admitted packet
-becomes the new head, and its bucket is formed in phase B from the sum of the
-decision cycle.
+becomes the new head. Its finish time is the head's finish plus the
+candidate's product, and its bucket is prepared a cycle ahead like every other
+restamp. In the phase B before the decision, the admission shows its next
+candidate, and ``sqm_departure_heads`` adds that candidate's product to the
+four finish times that can head the candidate's class in the next slot (the
+held head, the entry behind it and the two inserts). In phase A the sum of
+the head that stands is selected and shifted into its bucket, so the removal's
+cycle only selects the registered position.
 
 The walker fetches entries in schedule order. It follows the timing queue
 link of the last fetched flow while that flow is not the last of its list,
@@ -535,6 +541,18 @@ lists next. It is placed behind the window with the restamp as its link. In
 a full window the walker resumes from the last entry, which links to the stamp
 when both share a bucket. The restamp is not fetched in that slot, because its
 table writes land only in the following phase A.
+
+This is the only case in which an insert goes before the lister in the
+lister's bucket half. The walker lists a half in the order of its table list,
+and the tables append every insert at the tail of its list, except that the
+first insert of a slot takes the place of the last slot's late restamp when
+both land in one half (see ``sqm_walker``). The second insert of a slot is
+always the restamp of that slot's removal. It is written after every insert of
+earlier slots, including a late restamp that was deferred behind a stamp, so
+it lands behind the lister and is left to the walker, which reaches it through
+the links. The ``lister_half`` case of the departure unit test aims both
+inserts of a slot at the lister's half, with a lister that is a late restamp
+and one that is not.
 
 Every entry of the window is a register of its own
 (``sqm_head_window_entry``). In phase B it loads one of seven sources: itself,
@@ -574,4 +592,7 @@ it before the restamp, and ``sqm_walker`` gives it the restamp's phase-B
 table write and writes the restamp behind it in the next phase A, or drops
 that write when the restamp was removed again in between. The
 walker does one table fetch and one calendar search per slot, shared by every
-class, and serves first the class that holds the fewest entries.
+class, and serves first the class that holds the fewest entries, ties to the
+lower class number. Each grant is one level of all-pairs compares of the
+registered entry counts, like the EDD choice, and the requests only mask the
+compare results.

@@ -531,6 +531,67 @@ task automatic case_bucket_halves();
   end_case();
 endtask
 
+// Second inserts of a slot that land in the bucket half that the walker lists next
+task automatic case_lister_half();
+  start_case("lister_half");
+
+  $display("case %s: a departure restamps into the lister's half", case_name);
+  block_credits();
+  for (int unsigned flow = 1; flow <= 12; flow ++) send(flow, 10 * flow);
+  send(1, 80);
+  wait_sent();
+  wait_slots(12);
+  drain();
+
+  $display("case %s: a departure restamps behind two flows of the lister's half", case_name);
+  block_credits();
+  for (int unsigned flow = 1; flow <= 12; flow ++) send(flow, (flow == 10) ? 90 : 10 * flow);
+  send(1, 80);
+  send(2, 70);
+  wait_sent();
+  wait_slots(12);
+  drain();
+
+  $display("case %s: a pushout restamps into the lister's half", case_name);
+  block_credits();
+  for (int unsigned flow = 1; flow <= 12; flow ++) send(flow, 10 * flow);
+  send(1, 80);
+  wait_sent();
+  wait_slots(12);
+  push_class = 0;
+  push_count = 1;
+  push_mode  = PUSH_CLASS;
+  wait_slots(4);
+  push_mode = PUSH_NONE;
+  drain();
+
+  // Flow 1 is pushed out behind new flow 30 in the bucket of flow 8, so that its late restamp
+  // becomes the lister. New flow 31 goes before it, and the restamp of flow 2 behind it.
+  $display("case %s: stamps before and a restamp behind a late restamp that is the lister",
+           case_name);
+  block_credits();
+  for (int unsigned flow = 1; flow <= 12; flow ++) send(flow, 10 * flow);
+  send(1, 70);
+  send(2, 60);
+  wait_sent();
+  wait_slots(12);
+  send(30, 80);
+  @(negedge clk);
+  @(negedge clk);
+  send(31, 80);
+  push_class = 0;
+  push_count = 2;
+  push_mode  = PUSH_CLASS;
+  wait_slots(6);
+  push_mode = PUSH_NONE;
+  drain();
+
+  expect_reach("second inserts into the lister's half", lister_half_inserts, 4);
+  expect_reach("second inserts behind a late lister", late_lister_half_inserts, 1);
+  expect_reach("stamps before a late lister", late_lister_stamps, 1);
+  end_case();
+endtask
+
 // Random traffic over every class with stalls and pushouts
 task automatic case_random();
   start_case("random");
@@ -611,6 +672,10 @@ task automatic run_cases(string name);
   end
   if (all || name == "bucket_halves") begin
     case_bucket_halves();
+    known = 1'b1;
+  end
+  if (all || name == "lister_half") begin
+    case_lister_half();
     known = 1'b1;
   end
   if (all || name == "random") begin

@@ -137,9 +137,13 @@ the minimum build's size (4 classes, 1,024 buckets per zone), made with
 `syn/run_synth.sh` because `make synth` takes a unit with its default
 parameters only. The same run with one list per bucket gave 123,250 cells,
 +738.7 ps into registers, +1,692.9 ps from register to register and -221.9 ps
-into outputs. The rows of `sqm_head_window`, `sqm_departure_fetch`,
-`sqm_departure_apply` and `sqm_queue_mem` were measured before two lists per
-bucket added the half to their positions, and have not been run again. The
+into outputs. The rows of `sqm_head_window`, `sqm_departure_apply` and
+`sqm_queue_mem` were measured before two lists per bucket added the half to
+their positions, and have not been run again. The `sqm_departure_fetch` row is
+the current RTL, with the walker's grants formed by all-pairs compares. With
+the serial chain that they replace, the same run gave 4,971 cells, +343.2 ps
+into registers, +1,433.8 ps from register to register and -706.8 ps into
+outputs (from the held counts to the search tag). The
 `sqm_head_window` row is the whole window before it was split into
 `sqm_head_window`, `sqm_head_window_plan` and `sqm_head_window_insert` and
 before the walker fix of `walker_contention`.
@@ -151,7 +155,7 @@ before the walker fix of `walker_contention`.
 | `sqm_loss_calib` | 24,812 | +897.2 | +1,672.0 | +39.5 |
 | `sqm_virtual_time` | 7,751 | +559.1 | +1,626.1 | -423.2 |
 | `sqm_head_window` | 35,636 | +37.3 | +980.2 | -853.2 |
-| `sqm_departure_fetch` | 4,810 | +463.3 | +1,431.6 | -600.2 |
+| `sqm_departure_fetch` | 4,518 | +918.5 | +1,823.2 | -90.1 |
 | `sqm_departure_apply` | 7,866 | +696.6 | +2,027.0 | -444.9 |
 | `sqm_queue_mem` | 3,955 and 13 RAMs | +983.7 | +1,852.1 | +61.6 |
 | `sqm_regs` | 13,927 | +609.7 | +1,663.0 | +128.9 |

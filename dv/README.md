@@ -325,9 +325,10 @@ points.
 | `zone_flip` | Random traffic with steps of 200 to 576 buckets, stalls and pushouts, so that the zone flips many times. |
 | `class_restart` | A class that ends in zone 1 restarts, a second flow arrives 0 to 5 slots behind a lone packet, and a flow refills within one bucket of the virtual time so that its previous finish is used. |
 | `bucket_halves` | Two flows in the upper half of a bucket and then two in its lower half, behind a full window and in the window, then random lengths of 64 to 207 bytes so that flows share buckets and halves. It fails with one list per bucket and is listed in `known_failures.txt`. |
+| `lister_half` | Behind a full window, a departure and a pushout restamp their flow into the bucket half that the walker lists next, once behind one flow of that half and once behind two. Then a pushout's late restamp becomes the walker's lister, and in the next slot a new flow is stamped before it and a second pushout restamps its flow behind it. The testbench counts, from the walker state, second inserts of a slot that land in the lister's half (at least 4, 1 of them behind a late lister) and stamps that go before a late lister (at least 1). |
 | `random` | Random traffic over every class with random bucket shifts, due times, MAC stalls and pushouts. |
 
-The 37 runs of the list take about 10 seconds. The two Verilator builds
+The 39 runs of the list take about 10 seconds. The two Verilator builds
 before them took 4 minutes on three shared cores.
 
 A case that does not reach what it aims at (for example fewer inserts before
