@@ -97,18 +97,20 @@ Verification
   but does not fail on. The race cannot happen at the top level, because the
   head windows request a search in phase A only and the walker clears
   buckets in phase B only. The calendar unit test reaches it.
-  ``window_insert_behind`` aims at the missed insert with many flows of one
-  class at full load, but a coverage build of the minimum size with seeds 5
-  and 6 did not reach it. ``walker_contention`` seed 221 reached it at the
-  minimum size only while its run failed. Since the walker queues an insert
-  behind a search that has ended, prints added to a scratch copy of the RTL
-  show that seeds 221, 225 and 230 of that test and ``window_insert_behind``
-  seed 5 no longer reach the branch.
-* One mutant is waived, m046, which changes the reason field of a transmit
-  entry. The top level drops that field, because the transmit stream carries
-  no reason, so no test at the ports can kill it, and the equivalence script
-  proves mutants inside their own unit, where the field is an output. Its
-  reason is in ``dv/mutants/known_survivors.txt``.
+  The missed insert is placed when the walker holds no lister and no found
+  bucket and its search has ended or starts after the insert. The ended
+  search cannot be the cause, because ``a_walker_idle`` checks at the end of
+  every slot that an idle walker holds every flow of its class, and an insert
+  into such a class is placed earlier by the branch for a class whose flows
+  are all held. A search that starts after the insert needs a slot whose
+  removal empties the window while the walker still searches for a flow
+  further on, with the insert landing in the removed head's bucket half or
+  before it. That happens only while other classes take the walker's searches,
+  and no test has been built to aim at it. ``window_insert_behind`` (seeds 5
+  and 6) and ``walker_contention`` (seeds 221, 225 and 230) missed it in
+  coverage builds or with prints in a scratch copy of the RTL. The seeds of
+  ``make walker-seeds`` were run on builds without coverage, so whether they
+  reach it is not known.
 * ``.ci/run`` limited to two cores (``time taskset -c 0,1 .ci/run``) takes
   84 minutes (5,021 s, 156 minutes of user CPU time, every target passing),
   under the 100 minutes asked for but by 16 minutes only. Most of its CPU
