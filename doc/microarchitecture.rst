@@ -24,6 +24,7 @@ Units
    * - ``sqm_calendar``
      - per-class bitmaps of both halves of every bucket of both zones, with
        three levels of 16-way bucket summaries, masked first-set search
+       (``sqm_calendar_search``)
    * - ``sqm_queue_mem``
      - every table in RAM behind the wrappers, write-to-read forwarding,
        free-descriptor list, initialization sweep, slot phase
@@ -42,8 +43,9 @@ Units
        new flows, table writes of the flow state, descriptors and links,
        counts of backlogged flows, discard entries and counters
    * - ``sqm_walker``
-     - order of the inserts, calendar sets and clears, table writes of the
-       inserts, walker reads that the writes of the last slot have not reached
+     - order of the inserts, calendar sets and clears, empty-list checks and
+       table writes of the inserts, walker reads that the writes of the last
+       slot have not reached
    * - ``sqm_pushout``
      - discard queue and credits, pushout and invalid-descriptor entries
    * - ``sqm_regs``
@@ -291,7 +293,14 @@ because the removal of its last packet sets its previous finish again. A flow
 that only has descriptors waiting does get the bit.
 
 Calendar
-~~~~~~~~
+--------
+
+Each class has one plane per zone (``sqm_calendar_plane``), 16 planes at the
+default build. A plane holds a leaf word of 32 bits for every 16 buckets,
+with the two halves of a bucket side by side and the lower half first. A leaf
+bit is set while the list of its half holds a flow. Above the leaf words are
+a group bit per leaf word and a block bit per 16 group bits. At the default
+size a plane has 8,192 leaf bits, 256 group bits and 16 block bits.
 
 .. list-table::
    :header-rows: 1
@@ -301,31 +310,156 @@ Calendar
    * - ``set[0..1]``
      - set the bit of (class, zone, bucket, half)
    * - ``clear``
-     - clear the bit of (class, zone, bucket, half)
+     - clear the bit of (class, zone, bucket, half), which must be set
    * - ``search``
      - find the first set half at or after a start position (zone, bucket,
-       half) in the zone order of a class, given its current zone; one search
+       half) in the zone order of a class, given its current zone, one search
        per cycle, result two cycles later
-   * - ``probe[0..1]``
-     - read the bit of (class, zone, bucket, half) from the registered bitmap
    * - ``nonempty[c]``
      - class c has a set bit
 
-Each bucket has a bit per half. The leaf level holds the two halves of a
-bucket side by side, 32 bits for every 16 buckets, and the group and block
-summaries above it are the OR of both halves. A bucket therefore stays in the
-summaries until both of its halves are empty. Positions are ordered by zone,
-bucket and half, so the lower half of a bucket comes before its upper half.
+Writes and summaries
+~~~~~~~~~~~~~~~~~~~~
 
-A search sees every set and clear issued before it, and every set issued
-while it is in flight. The start position is masked at all three summary
-levels and, in the first leaf word, down to the half, so a walker can step
-past lists whose flows it already holds. A search that starts in the upper
-half of a bucket skips that bucket's lower half.
+Every leaf bit is a flip-flop with its own set and clear enable, decoded from
+the port addresses, so a write never reads its word through a multiplexer.
+Each leaf word forms its next value from its own bits and enables, and its
+group bit is registered from the OR of that next value. A block bit is
+registered from the OR of the next values of its 16 group bits. The summaries
+therefore always equal the OR of the bits below them, and an assertion in the
+plane checks this every cycle.
+
+A set and a clear of the same half in one cycle leave the half set. This is
+the restamp of a flow into the list that its own removal has just emptied. A
+set and a clear of different halves of one word both apply, and the group bit
+follows the word that results, so a word keeps its group bit while either of
+the halves of any of its buckets is set.
+
+A clear must name a set half. The walker clears a half only when the removed
+flow is the last of its list, and that flow set the half when it was
+inserted, at least one slot earlier. The plane asserts it. This rule lets the
+search restore a cleared bit without reading its old value (see Search).
+
+The bitmap keeps a bit per half, not the bit per bucket of the plan, with the
+half state in the bucket tables. With a bit per bucket, every search result
+would need the state of the lower half before the walker reads bucket first,
+and every clear would need the state of the other half. Each is a read of
+bucket last followed by a read of the flow list (see Empty lists). The walker
+copy of bucket last has no read port to spare, so a third copy would be
+needed, 1.8 Mbit at the default build against the 64 Kbit of leaf bits that
+it saves. The clear would also land a slot after the removal that empties the
+bucket, and a search in that slot could return an empty bucket.
+
+Search
+~~~~~~
+
+The search (``sqm_calendar_search``) has two stages and reads one leaf word
+in each. These are the only two reads of the bitmap that select a whole word
+out of every plane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Reads
+     - Work
+   * - locate (issue cycle)
+     - the start word, the group and block bits of both planes of the class
+     - masks the start word below the start half, the start block below the
+       start group and the zone below the start block, and takes the first
+       group with a set bit, in the start zone and then, when the start zone
+       is the current zone, in the other zone
+   * - resolve (next cycle)
+     - the located word
+     - takes the first set half of the located word, unless a set issued in
+       either cycle lies before it
+
+A search sees every set and clear issued before it, and every set issued with
+it or while it is in flight. It does not see a clear issued with it or while
+it is in flight. The located word is read one cycle after the locate stage,
+so it already holds the sets and the clear of the issue cycle. The resolve
+stage puts the bit of an issue-cycle clear of its class back into the word
+when it lies in the located group. Because a clear names a set half, that bit
+was set when the search was issued. A clear in the resolve cycle reaches the
+word only at the end of that cycle.
 
 Each level finds its first set bit with ``sqm_first_set``, which halves the
-word from the top. It is 16 bits wide at the block and group summaries and
-32 bits wide at the leaf word.
+word from the top. It is 16 bits wide at the block and group levels and 32
+bits wide at the leaf word.
+
+Reads and writes per slot
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Bitmap access
+   * - phase A
+     - locate stage of the walker's search (start word, group and block bits)
+   * - phase B
+     - resolve stage (located word), sets of both inserts and the clear of
+       the removal, registered at the end of the cycle
+
+The head windows issue searches in phase A only and the walker clears in
+phase B only, so at the top level a clear never meets the locate stage of a
+search. Only the calendar unit test reaches that case.
+
+Empty lists
+~~~~~~~~~~~
+
+An insert writes bucket first when its list is empty and the link of the
+list's old tail otherwise. The bitmap has no read port for this. The insert
+reads bucket last anyway, and the flow list table holds, for every flow, the
+list that it is in (class, zone, bucket and half) and a valid bit. A list is
+empty exactly when the flow that bucket last names is no longer in that list,
+because flows leave a list from its head only. Bucket last is never cleared,
+so after its list empties it still names a flow that has moved to another list
+or holds no packet. The sweep clears every flow list entry.
+
+The first insert of a slot is the flow stamped in the slot before, and the
+second insert is the restamp. Two cases are decided in the slot of the
+inserts, without the table:
+
+* When the second insert goes to the list of the first, its list is not
+  empty and its old tail is the first insert.
+* When the removal of the slot took the last flow of the list, the list is
+  empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - phase B of slot k
+     - inserts placed in the head window, bitmap set, bucket last read for the
+       restamp and its walker copy for the stamp
+   * - phase A of slot k + 1
+     - the first insert writes its timing queue entry, bucket last and flow
+       list, and the old tails of both inserts are read from the two copies
+       of the flow list
+   * - phase B of slot k + 1
+     - both lists are known, the first insert writes bucket first or the old
+       tail's link, and the second insert writes its timing queue entry,
+       bucket last and flow list
+   * - phase A of slot k + 2
+     - the second insert writes bucket first or the old tail's link
+
+The flow list is written with every insert's timing queue entry. A removal
+that leaves its flow without packets writes an invalid entry in phase B of
+the next slot, the cycle that a restamp would have used. A pushed-out flow's
+restamp that ``sqm_walker`` defers behind a stamp and then drops writes an
+invalid entry in its phase A.
+
+The flow list reads of phase A of slot k + 1 see every write up to that cycle.
+The writes still to come for slot k are those of its removed flow, which has
+left its old list L in slot k but is still recorded there. When an insert of
+slot k has that flow as its old tail, its list is either L, which the removal
+emptied (second case above), or another list, which the stale entry does not
+match. Both copies are read in the same cycle, so that both results are known
+in phase B of slot k + 1, when the walker forwards the pending writes of
+bucket first and of the link to its own reads of that cycle. The two copies
+hold 2 x 16,384 x 18 bits at the default build.
 
 Tables
 ------
@@ -394,6 +528,10 @@ build.
      - class, zone, bucket, half
      - the same, written identically, for the walker
      - 14
+   * - flow list (two copies)
+     - flow
+     - class, zone, bucket and half of the list that the flow is in, valid bit
+     - 18
 
 Each bucket holds two lists of flows, one per half, and every bucket table
 has a word per list (131,072 words at the default size). The timing queue
@@ -449,6 +587,9 @@ halves add no reads or writes to the port budget below.
    * - bucket last (walker copy)
      - walker fetch, new-flow append
      - restamp insert, new-flow insert
+   * - flow list (each copy)
+     - old tail of one insert
+     - restamp insert or emptied removal, new-flow insert, sweep
 
 Head windows
 ------------
@@ -565,8 +706,10 @@ walker, runs both inserts and hands every entry its source, link and last flag.
 and the head that stands after the cycle.
 
 An insert's table writes are issued in the slot after its insert, the first
-insert in phase A and the second in phase B. The flow stamped in the last slot
-is always the first insert, and the restamp of the slot the second. A
+insert in phase A and the second in phase B. Its write of bucket first or of
+the old tail's link follows one cycle later, when the empty-list check is
+known (see Empty lists). The flow stamped in the last slot is always the first
+insert, and the restamp of the slot the second. A
 pushout restamps its flow in a slot that can also stamp an admitted flow of
 the same class, whose insert comes a slot later. When both land in one list,
 the admitted flow goes first, as in the slot order. The window places
