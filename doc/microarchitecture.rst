@@ -337,7 +337,7 @@ the halves of any of its buckets is set.
 
 A clear must name a set half. The walker clears a half only when the removed
 flow is the last of its list, and that flow set the half when it was
-inserted, at least one slot earlier. The plane asserts it. This rule lets the
+inserted, at least one slot earlier. ``sqm_calendar`` asserts it. This rule lets the
 search restore a cleared bit without reading its old value (see Search).
 
 The bitmap keeps a bit per half, not the bit per bucket of the plan, with the

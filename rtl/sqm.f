@@ -7,6 +7,7 @@ sqm_multiplier.sv
 sqm_calendar_mux.sv
 sqm_first_set.sv
 sqm_calendar_plane.sv
+sqm_calendar_search.sv
 sqm_calendar.sv
 sqm_admission.sv
 sqm_loss_calib_divider.sv

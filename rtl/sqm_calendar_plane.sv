@@ -6,8 +6,7 @@ module sqm_calendar_plane #(
     parameter  int unsigned NUM_SET_PORTS    = 2,
     localparam int unsigned WAYS             = 16,
     localparam int unsigned LEAF_BITS        = 2 * WAYS,
-    localparam int unsigned NUM_BLOCKS       = NUM_GROUPS / GROUPS_PER_BLOCK,
-    localparam int unsigned GROUP_W          = $clog2(NUM_GROUPS)
+    localparam int unsigned NUM_BLOCKS       = NUM_GROUPS / GROUPS_PER_BLOCK
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,7 +18,6 @@ module sqm_calendar_plane #(
     input logic                  i_clear_hit,
     input logic [NUM_GROUPS-1:0] i_clear_group,
     input logic [ LEAF_BITS-1:0] i_clear_bit,
-    input logic                  i_clear_keeps,
 
     output logic [NUM_GROUPS-1:0][       LEAF_BITS-1:0] o_leaf_words,
     output logic [NUM_BLOCKS-1:0][GROUPS_PER_BLOCK-1:0] o_group_words,
@@ -27,12 +25,12 @@ module sqm_calendar_plane #(
 );
 
   typedef logic [LEAF_BITS-1:0] leaf_word_t;
-  typedef logic [GROUP_W-1:0] group_t;
 
   // Decode the words that the ports write
   logic [NUM_GROUPS-1:0] leaf_set;
   logic [NUM_GROUPS-1:0] leaf_clear;
   logic [NUM_GROUPS-1:0] leaf_write;
+  logic [NUM_BLOCKS-1:0] block_write;
 
   always_comb begin
     leaf_set = '0;
@@ -44,10 +42,22 @@ module sqm_calendar_plane #(
   assign leaf_clear = i_clear_hit ? i_clear_group : '0;
   assign leaf_write = leaf_set | leaf_clear;
 
-  // Apply the clear and set masks of the ports that hit one word
-  function automatic leaf_word_t leaf_next(input group_t group, input leaf_word_t word);
+  always_comb begin
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      block_write[block] = |leaf_write[block*GROUPS_PER_BLOCK+:GROUPS_PER_BLOCK];
+    end
+  end
+
+  logic [NUM_GROUPS-1:0][LEAF_BITS-1:0] leaf_r;
+  logic [NUM_GROUPS-1:0]                group_r;
+  logic [NUM_BLOCKS-1:0]                block_r;
+
+  // Form a word's next value from its own bits and enables
+  // A set wins over a clear of the same bit, which is a restamp into the list
+  // that its own removal has just emptied.
+  function automatic leaf_word_t leaf_next(input int group);
     leaf_word_t result;
-    result = leaf_clear[group] ? (word & ~i_clear_bit) : word;
+    result = leaf_clear[group] ? (leaf_r[group] & ~i_clear_bit) : leaf_r[group];
     for (int port = 0; port < NUM_SET_PORTS; port++) begin
       if (i_set_hit[port] && i_set_group[port][group]) begin
         result |= i_set_bit[port];
@@ -56,72 +66,45 @@ module sqm_calendar_plane #(
     return result;
   endfunction
 
-  // Load each leaf word under its own enable. The loop keeps simulation cheap,
-  // because a word is evaluated only when it is written.
-  logic [NUM_GROUPS-1:0][LEAF_BITS-1:0] leaf_r;
+  // Form a block bit from the next values of its own groups
+  function automatic logic block_next(input int block);
+    logic result;
+    result = 1'b0;
+    for (int way = 0; way < GROUPS_PER_BLOCK; way++) begin
+      if (leaf_write[block*GROUPS_PER_BLOCK+way]) begin
+        result |= |leaf_next(block * GROUPS_PER_BLOCK + way);
+      end else begin
+        result |= group_r[block*GROUPS_PER_BLOCK+way];
+      end
+    end
+    return result;
+  endfunction
 
+  // Load the words and summaries that the ports write
+  // The loops evaluate only written words, which keeps simulation cheap.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      leaf_r <= '0;
+      leaf_r  <= '0;
+      group_r <= '0;
+      block_r <= '0;
     end else begin
       for (int group = 0; group < NUM_GROUPS; group++) begin
         if (leaf_write[group]) begin
-          leaf_r[group] <= leaf_next(group_t'(group), leaf_r[group]);
+          leaf_r[group]  <= leaf_next(group);
+          group_r[group] <= |leaf_next(group);
         end
       end
-    end
-  end
-
-  assign o_leaf_words = leaf_r;
-
-  // Group summary bits over both halves. A cleared word keeps its bit only when
-  // the cleared word has another bit left, and a set to the same word wins.
-  logic [NUM_GROUPS-1:0] group_nxt;
-  logic [NUM_GROUPS-1:0] group_r;
-  logic [NUM_BLOCKS-1:0] group_write;
-
-  assign group_nxt = leaf_set | (leaf_clear & {NUM_GROUPS{i_clear_keeps}}) | (group_r & ~leaf_clear);
-
-  always_comb begin
-    for (int block = 0; block < NUM_BLOCKS; block++) begin
-      group_write[block] = |leaf_write[block*GROUPS_PER_BLOCK+:GROUPS_PER_BLOCK];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      group_r <= '0;
-    end else begin
       for (int block = 0; block < NUM_BLOCKS; block++) begin
-        if (group_write[block]) begin
-          group_r[block*GROUPS_PER_BLOCK+:GROUPS_PER_BLOCK] <=
-              group_nxt[block*GROUPS_PER_BLOCK+:GROUPS_PER_BLOCK];
+        if (block_write[block]) begin
+          block_r[block] <= block_next(block);
         end
       end
     end
   end
 
+  assign o_leaf_words  = leaf_r;
   assign o_group_words = group_r;
-
-  // Block summary word
-  logic [NUM_BLOCKS-1:0] block_nxt;
-  logic [NUM_BLOCKS-1:0] block_r;
-
-  always_comb begin
-    for (int block = 0; block < NUM_BLOCKS; block++) begin
-      block_nxt[block] = |group_nxt[block*GROUPS_PER_BLOCK+:GROUPS_PER_BLOCK];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      block_r <= '0;
-    end else if (|group_write) begin
-      block_r <= block_nxt;
-    end
-  end
-
-  assign o_block_word = block_r;
+  assign o_block_word  = block_r;
 
 `ifndef SYNTHESIS
 

@@ -132,6 +132,14 @@ module sqm_departure
     output position_t   o_last_wr_position,
     output flow_id_t    o_last_wr_data,
 
+    // Flow list of the old tails
+    output logic       o_list_rd_en  [2],
+    output flow_id_t   o_list_rd_flow[2],
+    input  flow_list_t i_list_rd_data[2],
+    output logic       o_list_wr_en,
+    output flow_id_t   o_list_wr_flow,
+    output flow_list_t o_list_wr_data,
+
     // Calendar
     output logic                         o_set_valid          [2],
     output class_id_t                    o_set_class          [2],
@@ -159,11 +167,6 @@ module sqm_departure
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [SEARCH_TAG_W-1:0] i_result_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    output class_id_t                    o_probe_class        [2],
-    output logic                         o_probe_zone         [2],
-    output logic      [    BUCKET_W-1:0] o_probe_bucket       [2],
-    output logic                         o_probe_half         [2],
-    input  logic                         i_probe_set          [2],
 
     // Counters and status
     output slot_events_t                   o_events,
@@ -486,11 +489,12 @@ module sqm_departure
       .o_clear_zone       (o_clear_zone),
       .o_clear_bucket     (o_clear_bucket),
       .o_clear_half       (o_clear_half),
-      .o_probe_class      (o_probe_class),
-      .o_probe_zone       (o_probe_zone),
-      .o_probe_bucket     (o_probe_bucket),
-      .o_probe_half       (o_probe_half),
-      .i_probe_set        (i_probe_set),
+      .o_list_rd_en       (o_list_rd_en),
+      .o_list_rd_flow     (o_list_rd_flow),
+      .i_list_rd_data     (i_list_rd_data),
+      .o_list_wr_en       (o_list_wr_en),
+      .o_list_wr_flow     (o_list_wr_flow),
+      .o_list_wr_data     (o_list_wr_data),
       .i_last_rd_data     (i_last_rd_data),
       .i_wlast_rd_data    (i_wlast_rd_data),
       .o_tq_wr_en         (o_tq_wr_en),

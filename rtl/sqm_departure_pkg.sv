@@ -47,6 +47,13 @@ package sqm_departure_pkg;
     logic    half;
   } position_t;
 
+  // Flow list table word, the list that a flow is in
+  typedef struct packed {
+    logic      listed;
+    class_id_t class_id;
+    position_t position;
+  } flow_list_t;
+
   // Head window entry
   typedef struct packed {
     flow_id_t flow;

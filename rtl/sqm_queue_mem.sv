@@ -123,7 +123,15 @@ module sqm_queue_mem
     input  logic      i_last_wr_en,
     input  class_id_t i_last_wr_class,
     input  position_t i_last_wr_position,
-    input  flow_id_t  i_last_wr_data
+    input  flow_id_t  i_last_wr_data,
+
+    // Flow list, two copies written together
+    input  logic       i_list_rd_en  [2],
+    input  flow_id_t   i_list_rd_flow[2],
+    output flow_list_t o_list_rd_data[2],
+    input  logic       i_list_wr_en,
+    input  flow_id_t   i_list_wr_flow,
+    input  flow_list_t i_list_wr_data
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -539,6 +547,37 @@ module sqm_queue_mem
       .i_wr_addr(bucket_addr(i_last_wr_class, i_last_wr_position)),
       .i_wr_data(i_last_wr_data)
   );
+
+  // Flow list copies, cleared by the sweep
+  logic       list_wr_en;
+  flow_addr_t list_wr_addr;
+  flow_list_t list_wr_data;
+
+  always_comb begin
+    list_wr_en   = i_list_wr_en;
+    list_wr_addr = FLOW_IDX_W'(i_list_wr_flow);
+    list_wr_data = i_list_wr_data;
+    if (sweeping) begin
+      list_wr_en   = (32'(sweep_r) < NUM_FLOWS);
+      list_wr_addr = FLOW_IDX_W'(sweep_r);
+      list_wr_data = '0;
+    end
+  end
+
+  for (genvar copy = 0; copy < 2; copy++) begin : g_list
+    sqm_queue_mem_table #(
+        .DEPTH(NUM_FLOWS),
+        .WIDTH($bits(flow_list_t))
+    ) u_list (
+        .i_clk    (i_clk),
+        .i_rd_en  (i_list_rd_en[copy]),
+        .i_rd_addr(FLOW_IDX_W'(i_list_rd_flow[copy])),
+        .o_rd_data(o_list_rd_data[copy]),
+        .i_wr_en  (list_wr_en),
+        .i_wr_addr(list_wr_addr),
+        .i_wr_data(list_wr_data)
+    );
+  end
 
 `ifndef SYNTHESIS
 

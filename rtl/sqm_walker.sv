@@ -37,11 +37,14 @@ module sqm_walker
     output logic                     o_clear_zone,
     output logic      [BUCKET_W-1:0] o_clear_bucket,
     output logic                     o_clear_half,
-    output class_id_t                o_probe_class [2],
-    output logic                     o_probe_zone  [2],
-    output logic      [BUCKET_W-1:0] o_probe_bucket[2],
-    output logic                     o_probe_half  [2],
-    input  logic                     i_probe_set   [2],
+
+    // Flow list of the old tails
+    output logic       o_list_rd_en  [2],
+    output flow_id_t   o_list_rd_flow[2],
+    input  flow_list_t i_list_rd_data[2],
+    output logic       o_list_wr_en,
+    output flow_id_t   o_list_wr_flow,
+    output flow_list_t o_list_wr_data,
 
     // Table writes of the inserts, in the next slot
     input  flow_id_t  i_last_rd_data,
@@ -81,24 +84,43 @@ module sqm_walker
     class_id_t      class_id;
     position_t      position;
     flow_id_t flow;
+    logic           decided;
     logic           empty;
     flow_id_t       old_last;
   } recent_t;
 
-  insert_t  ins_order       [2];
-  insert_t  ins             [2];
-  insert_t  ins_r           [2];
-  flow_id_t old_last        [2];
+  insert_t  ins_order         [2];
+  insert_t  ins               [2];
+  logic     decided           [2];
+  insert_t  ins_r             [2];
+  logic     decided_r         [2];
+  flow_id_t old_last          [2];
   flow_id_t old_last_hold_r;
+  logic     decided_a;
+  logic     decided_b;
+  logic     decided_empty_b;
+  logic     decided_b_r;
+  logic     decided_empty_b_r;
+  logic     empty_a;
+  logic     empty_b;
   recent_t  recent_r;
   recent_t  recent_b;
+  recent_t  link_b_r;
   logic     swap;
   logic     swapped_r;
   flow_id_t swapped_flow_r;
   insert_t  deferred_r;
+  logic     dropped_r;
+  logic     unlist_r;
+  flow_id_t unlist_flow_r;
   insert_t  write_a;
   flow_id_t tail_a;
   insert_t  write_b;
+
+  function automatic logic in_list(input flow_list_t entry, input class_id_t class_id,
+                                   input position_t position);
+    return entry.listed && (entry.class_id == class_id) && (entry.position == position);
+  endfunction
 
   function automatic logic same_bucket(input logic valid, input class_id_t class_a,
                                        input position_t position_a, input class_id_t class_b,
@@ -113,29 +135,27 @@ module sqm_walker
     o_insert_entry[0] = i_stamp_entry;
     o_insert_entry[1] = i_restamp_entry;
     for (int n = 0; n < 2; n++) begin
-      o_probe_class[n]  = ins_order[n].class_id;
-      o_probe_zone[n]   = ins_order[n].position.zone;
-      o_probe_bucket[n] = ins_order[n].position.bucket[BUCKET_W-1:0];
-      o_probe_half[n]   = ins_order[n].position.half;
-      o_set_valid[n]    = i_phase_b && ins_order[n].valid;
-      o_set_class[n]    = ins_order[n].class_id;
-      o_set_zone[n]     = ins_order[n].position.zone;
-      o_set_bucket[n]   = ins_order[n].position.bucket[BUCKET_W-1:0];
-      o_set_half[n]     = ins_order[n].position.half;
+      o_set_valid[n]  = i_phase_b && ins_order[n].valid;
+      o_set_class[n]  = ins_order[n].class_id;
+      o_set_zone[n]   = ins_order[n].position.zone;
+      o_set_bucket[n] = ins_order[n].position.bucket[BUCKET_W-1:0];
+      o_set_half[n]   = ins_order[n].position.half;
     end
   end
 
-  // Find the empty bucket halves, counting the removal and the earlier insert
+  // Decide the lists that this slot empties or fills itself
+  // The others are checked against the flow list in the next slot.
   always_comb begin
     ins = ins_order;
     for (int n = 0; n < 2; n++) begin
-      ins[n].empty = !i_probe_set[n] ||
-          (i_removed_empties && same_bucket(ins[n].valid, ins[n].class_id, ins[n].position,
-                                            i_removal_class, i_removal_position));
+      decided[n] = i_removed_empties && same_bucket(ins[n].valid, ins[n].class_id, ins[n].position,
+                                                    i_removal_class, i_removal_position);
+      ins[n].empty = decided[n];
     end
     if (same_bucket(
             ins[0].valid, ins[0].class_id, ins[0].position, ins[1].class_id, ins[1].position
         )) begin
+      decided[1]   = 1'b1;
       ins[1].empty = 1'b0;
     end
   end
@@ -158,6 +178,28 @@ module sqm_walker
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (i_phase_b) begin
+      decided_r[0] <= decided[0];
+      decided_r[1] <= decided[1];
+    end
+  end
+
+  // Keep a removal that leaves its flow without packets, for its flow list write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unlist_r <= 1'b0;
+    end else if (i_phase_b) begin
+      unlist_r <= i_removed && !i_restamp_insert.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_phase_b) begin
+      unlist_flow_r <= i_removal_flow;
+    end
+  end
+
   // Write a pushed-out flow's restamp after the flow stamped in its slot
   // The stamp reaches the tables a slot after the restamp of the same slot. When both land
   // in one bucket, the stamp takes the restamp's phase-B write and the restamp follows in the
@@ -170,11 +212,13 @@ module sqm_walker
     if (!i_rst_n) begin
       swapped_r        <= 1'b0;
       deferred_r.valid <= 1'b0;
+      dropped_r        <= 1'b0;
     end else if (i_phase_b) begin
       swapped_r        <= swap;
       deferred_r       <= ins_r[1];
       deferred_r.valid <= swap && !(i_removed && (i_removal_flow == ins_r[1].flow));
       deferred_r.empty <= 1'b0;
+      dropped_r        <= swap && i_removed && (i_removal_flow == ins_r[1].flow);
     end
   end
 
@@ -192,54 +236,110 @@ module sqm_walker
     end
     write_a = swapped_r ? deferred_r : ins_r[0];
     tail_a = swapped_r ? swapped_flow_r : read_last[0];
+    decided_a = swapped_r || decided_r[0];
     old_last[0] = tail_a;
-    old_last[1] = same_bucket(write_a.valid, write_a.class_id, write_a.position, ins_r[1].class_id,
-                              ins_r[1].position) ? write_a.flow : read_last[1];
-    write_b = ins_r[1];
-    if (swap) begin
-      write_b       = ins[0];
-      write_b.empty = ins_r[1].empty;
+    old_last[1] = read_last[1];
+    decided_b = decided_r[1];
+    decided_empty_b = ins_r[1].empty;
+    if (same_bucket(
+            write_a.valid, write_a.class_id, write_a.position, ins_r[1].class_id, ins_r[1].position
+        )) begin
+      old_last[1]     = write_a.flow;
+      decided_b       = 1'b1;
+      decided_empty_b = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_phase_a) begin
-      old_last_hold_r <= old_last[1];
+      old_last_hold_r   <= old_last[1];
+      decided_b_r       <= decided_b;
+      decided_empty_b_r <= decided_empty_b;
     end
   end
 
-  // Write the first insert in phase A and the second in phase B
+  // Look up whether each old tail is still in the list
+  // A list is empty exactly when the flow that bucket last names has left it.
   always_comb begin
-    // The restamp and late flags only select the read port and the order.
+    o_list_rd_en[0]   = i_phase_a && write_a.valid && !decided_a;
+    o_list_rd_flow[0] = tail_a;
+    o_list_rd_en[1]   = i_phase_a && ins_r[1].valid && !decided_b;
+    o_list_rd_flow[1] = old_last[1];
+  end
+
+  assign empty_a = recent_r.decided ? recent_r.empty : !in_list(
+      i_list_rd_data[0], recent_r.class_id, recent_r.position
+  );
+  assign empty_b = decided_b_r ? decided_empty_b_r : !in_list(
+      i_list_rd_data[1], ins_r[1].class_id, ins_r[1].position
+  );
+
+  // Take the second write of the slot, a stamp that goes before a late restamp
+  always_comb begin
+    write_b = ins_r[1];
+    if (swap) begin
+      write_b = ins[0];
+    end
+  end
+
+  // Write entries and bucket last, the first insert in phase A and the second in phase B
+  always_comb begin
+    // The restamp, late and empty flags only select the read port, the order and the link.
     /* verilator lint_off UNUSEDSIGNAL */
-    insert_t  write;
+    insert_t write;
     /* verilator lint_on UNUSEDSIGNAL */
-    flow_id_t tail;
     write = i_phase_a ? write_a : write_b;
-    tail  = i_phase_a ? tail_a : old_last_hold_r;
     if (!i_init_done) begin
       write.valid = 1'b0;
     end
-    o_tq_wr_en          = write.valid;
-    o_tq_wr_flow        = write.flow;
-    o_tq_wr_data        = '{finish: write.finish, head: write.head_desc};
-    o_tql_wr_en         = write.valid && !write.empty;
-    o_tql_wr_flow       = tail;
-    o_tql_wr_data       = write.flow;
-    o_first_wr_en       = write.valid && write.empty;
-    o_first_wr_class    = write.class_id;
-    o_first_wr_position = write.position;
-    o_first_wr_data     = write.flow;
-    o_last_wr_en        = write.valid;
-    o_last_wr_class     = write.class_id;
-    o_last_wr_position  = write.position;
-    o_last_wr_data      = write.flow;
+    o_tq_wr_en         = write.valid;
+    o_tq_wr_flow       = write.flow;
+    o_tq_wr_data       = '{finish: write.finish, head: write.head_desc};
+    o_last_wr_en       = write.valid;
+    o_last_wr_class    = write.class_id;
+    o_last_wr_position = write.position;
+    o_last_wr_data     = write.flow;
+    o_list_wr_en       = write.valid;
+    o_list_wr_flow     = write.flow;
+    o_list_wr_data     = '{listed: 1'b1, class_id: write.class_id, position: write.position};
+    if (i_init_done && i_phase_a && dropped_r) begin
+      o_list_wr_en   = 1'b1;
+      o_list_wr_flow = deferred_r.flow;
+      o_list_wr_data = '0;
+    end
+    if (i_init_done && i_phase_b && unlist_r) begin
+      o_list_wr_en   = 1'b1;
+      o_list_wr_flow = unlist_flow_r;
+      o_list_wr_data = '0;
+    end
+  end
+
+  // Link each insert a cycle after its entry, once its list is known
+  // The first insert links in phase B and the second in the next phase A.
+  always_comb begin
+    // The decided flag only feeds the list check.
+    /* verilator lint_off UNUSEDSIGNAL */
+    recent_t link;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic    empty;
+    link  = i_phase_b ? recent_r : link_b_r;
+    empty = i_phase_b ? empty_a : link_b_r.empty;
+    if (!i_init_done) begin
+      link.valid = 1'b0;
+    end
+    o_tql_wr_en         = link.valid && !empty;
+    o_tql_wr_flow       = link.old_last;
+    o_tql_wr_data       = link.flow;
+    o_first_wr_en       = link.valid && empty;
+    o_first_wr_class    = link.class_id;
+    o_first_wr_position = link.position;
+    o_first_wr_data     = link.flow;
   end
 
   // Keep the writes that the walker reads of this slot do not see
-  // A walker read in phase A of slot k misses the phase-B write of slot k - 1 and the
-  // phase-B write of slot k itself. The fetch takes its bucket last and the old tail's
-  // link from these.
+  // A walker read in phase A of slot k misses the links of both inserts of slot k - 1, which
+  // are written in phase B of slot k and phase A of slot k + 1. The fetch takes its bucket last
+  // and the old tail's link from these, and a found bucket its first flow.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       recent_r <= '0;
@@ -249,6 +349,7 @@ module sqm_walker
           class_id: write_a.class_id,
           position: write_a.position,
           flow : write_a.flow,
+          decided: decided_a,
           empty: write_a.empty,
           old_last: tail_a
       };
@@ -262,9 +363,20 @@ module sqm_walker
           class_id: write_b.class_id,
           position: write_b.position,
           flow : write_b.flow,
-          empty: write_b.empty,
+          decided: 1'b1,
+          empty: empty_b,
           old_last: old_last_hold_r
       };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_b_r <= '0;
+    end else if (i_phase_b) begin
+      link_b_r <= recent_b;
+    end else if (i_phase_a) begin
+      link_b_r.valid <= 1'b0;
+    end
+  end
 
   // Fetched entry with its bucket successor
   // An append of slot k itself is handled by the window, which places it behind a held tail.
@@ -274,8 +386,12 @@ module sqm_walker
     last = i_wlast_rd_data;
     link = i_tql_rd_data;
     for (int n = 0; n < 2; n++) begin
+      // The decided flag of a write is not needed for the fetch.
+      /* verilator lint_off UNUSEDSIGNAL */
       recent_t recent;
+      /* verilator lint_on UNUSEDSIGNAL */
       recent = (n == 0) ? recent_r : recent_b;
+      recent.empty = (n == 0) ? empty_a : empty_b;
       if (recent.valid && (recent.class_id == i_fetch.class_id) &&
           (recent.position == i_fetch.position)) begin
         last = recent.flow;
@@ -298,16 +414,35 @@ module sqm_walker
   always_comb begin
     o_first_flow = i_first_rd_data;
     for (int n = 0; n < 2; n++) begin
-      // The old tail of a write is not needed for the first flow.
+      // The old tail and decided flag of a write are not needed for the first flow.
       /* verilator lint_off UNUSEDSIGNAL */
       recent_t recent;
       /* verilator lint_on UNUSEDSIGNAL */
       recent = (n == 0) ? recent_r : recent_b;
+      recent.empty = (n == 0) ? empty_a : empty_b;
       if (recent.valid && recent.empty && (recent.class_id == i_first_class) &&
           (recent.position == i_first_position)) begin
         o_first_flow = recent.flow;
       end
     end
   end
+
+`ifndef SYNTHESIS
+
+  // Check that each flow list write port carries one write
+  a_list_write_phase_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_phase_a && dropped_r) |-> !write_a.valid);
+
+  a_list_write_phase_b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_phase_b && unlist_r) |-> !write_b.valid);
+
+  // Check the flow list is read in phase A only
+  a_list_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_list_rd_en[0] || o_list_rd_en[1]) |-> i_phase_a);
+
+`endif
 
 endmodule

@@ -30,12 +30,7 @@ module calendar_proof
     input logic                   search_start_zone,
     input logic [   BUCKET_W-1:0] search_start_bucket,
     input logic                   search_start_half,
-    input logic [      TAG_W-1:0] search_tag,
-
-    input logic [2*CLASS_IDX_W-1:0] probe_class,
-    input logic [              1:0] probe_zone,
-    input logic [   2*BUCKET_W-1:0] probe_bucket,
-    input logic [              1:0] probe_half
+    input logic [      TAG_W-1:0] search_tag
 );
 
   localparam int unsigned ZONE_POSITIONS = 2 * BUCKETS_PER_ZONE;
@@ -45,16 +40,11 @@ module calendar_proof
   typedef logic [ORDER_W-1:0] order_t;
 
   // Design under proof
-  logic                        dut_set_valid   [2];
-  class_id_t                   dut_set_class   [2];
-  logic                        dut_set_zone    [2];
-  logic      [   BUCKET_W-1:0] dut_set_bucket  [2];
-  logic                        dut_set_half    [2];
-  class_id_t                   dut_probe_class [2];
-  logic                        dut_probe_zone  [2];
-  logic      [   BUCKET_W-1:0] dut_probe_bucket[2];
-  logic                        dut_probe_half  [2];
-  logic                        probe_set       [2];
+  logic                        dut_set_valid [2];
+  class_id_t                   dut_set_class [2];
+  logic                        dut_set_zone  [2];
+  logic      [   BUCKET_W-1:0] dut_set_bucket[2];
+  logic                        dut_set_half  [2];
   logic                        result_valid;
   logic                        result_found;
   logic                        result_zone;
@@ -64,15 +54,11 @@ module calendar_proof
   logic      [NUM_CLASSES-1:0] nonempty;
 
   for (genvar i = 0; i < 2; i++) begin : g_port
-    assign dut_set_valid[i]    = set_valid[i];
-    assign dut_set_class[i]    = class_id_t'(set_class[i*CLASS_IDX_W+:CLASS_IDX_W]);
-    assign dut_set_zone[i]     = set_zone[i];
-    assign dut_set_bucket[i]   = set_bucket[i*BUCKET_W+:BUCKET_W];
-    assign dut_set_half[i]     = set_half[i];
-    assign dut_probe_class[i]  = class_id_t'(probe_class[i*CLASS_IDX_W+:CLASS_IDX_W]);
-    assign dut_probe_zone[i]   = probe_zone[i];
-    assign dut_probe_bucket[i] = probe_bucket[i*BUCKET_W+:BUCKET_W];
-    assign dut_probe_half[i]   = probe_half[i];
+    assign dut_set_valid[i]  = set_valid[i];
+    assign dut_set_class[i]  = class_id_t'(set_class[i*CLASS_IDX_W+:CLASS_IDX_W]);
+    assign dut_set_zone[i]   = set_zone[i];
+    assign dut_set_bucket[i] = set_bucket[i*BUCKET_W+:BUCKET_W];
+    assign dut_set_half[i]   = set_half[i];
   end
 
   sqm_calendar #(
@@ -105,11 +91,6 @@ module calendar_proof
       .o_result_bucket      (result_bucket),
       .o_result_half        (result_half),
       .o_result_tag         (result_tag),
-      .i_probe_class        (dut_probe_class),
-      .i_probe_zone         (dut_probe_zone),
-      .i_probe_bucket       (dut_probe_bucket),
-      .i_probe_half         (dut_probe_half),
-      .o_probe_set          (probe_set),
       .o_nonempty           (nonempty)
   );
 
@@ -141,6 +122,13 @@ module calendar_proof
           set_zone[i], set_bucket[i*BUCKET_W+:BUCKET_W], set_half[i]
         }] = 1'b1;
       end
+    end
+  end
+
+  // Clear only a set half, as the calendar requires
+  always_comb begin
+    if (rst_n && clear_valid) begin
+      assume (ref_bits[clear_class][{clear_zone, clear_bucket, clear_half}]);
     end
   end
 
@@ -228,7 +216,7 @@ module calendar_proof
     end
   end
 
-  // Check the bitmap, probes, class status and summaries
+  // Check the bitmap, class status and summaries
   always_comb begin
     if (started) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -240,11 +228,6 @@ module calendar_proof
           assert (u_calendar.block_words[c*2+z] == (|u_calendar.group_words[c*2+z][0]));
         end
         assert (nonempty[c] == (ref_bits[c] != '0));
-      end
-      for (int i = 0; i < 2; i++) begin
-        assert (probe_set[i] == ref_bits[probe_class[i*CLASS_IDX_W+:CLASS_IDX_W]][{
-          probe_zone[i], probe_bucket[i*BUCKET_W+:BUCKET_W], probe_half[i]
-        }]);
       end
     end
   end

@@ -21,6 +21,7 @@ prep -top conservation_proof
 ../../rtl/sqm_calendar_mux.sv
 ../../rtl/sqm_first_set.sv
 ../../rtl/sqm_calendar_plane.sv
+../../rtl/sqm_calendar_search.sv
 ../../rtl/sqm_calendar.sv
 ../../rtl/sqm_admission.sv
 ../../rtl/sqm_loss_calib_divider.sv

@@ -7,7 +7,8 @@ build=${BUILD_DIR:-$root/build/calendar/unit}
 cases=$root/dv/tests/cases/calendar_unit.txt
 jobs=${JOBS:-8}
 sources=("$root/dv/unit/calendar/waivers.vlt" "$root/rtl/sqm_pkg.sv" "$root/rtl/sqm_calendar_mux.sv"
-  "$root/rtl/sqm_first_set.sv" "$root/rtl/sqm_calendar_plane.sv" "$root/rtl/sqm_calendar.sv"
+  "$root/rtl/sqm_first_set.sv" "$root/rtl/sqm_calendar_plane.sv" "$root/rtl/sqm_calendar_search.sv"
+  "$root/rtl/sqm_calendar.sv"
   "$root/dv/unit/calendar/tb_calendar.sv")
 
 command -v verilator >/dev/null || { echo "FAIL: verilator not found"; exit 1; }

@@ -125,11 +125,6 @@ module tb_calendar
   logic      [    BUCKET_W-1:0] result_bucket;
   logic                         result_half;
   logic      [SEARCH_TAG_W-1:0] result_tag;
-  class_id_t                    probe_class         [2];
-  logic                         probe_zone          [2];
-  logic      [    BUCKET_W-1:0] probe_bucket        [2];
-  logic                         probe_half          [2];
-  logic                         probe_set           [2];
   logic      [ NUM_CLASSES-1:0] nonempty;
 
   sqm_calendar #(
@@ -162,36 +157,32 @@ module tb_calendar
       .o_result_bucket      (result_bucket),
       .o_result_half        (result_half),
       .o_result_tag         (result_tag),
-      .i_probe_class        (probe_class),
-      .i_probe_zone         (probe_zone),
-      .i_probe_bucket       (probe_bucket),
-      .i_probe_half         (probe_half),
-      .o_probe_set          (probe_set),
       .o_nonempty           (nonempty)
   );
 
   // Reference state: one bit per (class, zone * 2B + 2 * bucket + half)
-  order_t      model_bits   [    NUM_CLASSES];
-  order_t      cleared_bits [    NUM_CLASSES];
-  search_t     pending      [              $];
+  order_t      model_bits     [    NUM_CLASSES];
+  order_t      cleared_bits   [    NUM_CLASSES];
+  search_t     pending        [              $];
   int unsigned cycle;
   int unsigned passed;
   int unsigned failed;
-  int unsigned start_seen   [NUM_START_KINDS];
-  int unsigned hit_seen     [  NUM_HIT_KINDS];
-  int unsigned zone_seen    [ NUM_ZONE_KINDS];
-  int unsigned race_seen    [ NUM_RACE_KINDS];
-  int unsigned half_seen    [ NUM_HALF_KINDS];
+  int unsigned start_seen     [NUM_START_KINDS];
+  int unsigned hit_seen       [  NUM_HIT_KINDS];
+  int unsigned zone_seen      [ NUM_ZONE_KINDS];
+  int unsigned race_seen      [ NUM_RACE_KINDS];
+  int unsigned half_seen      [ NUM_HALF_KINDS];
   int unsigned race_state;
   int unsigned hot_class;
   bit          hot_zone;
   phase_e      phase;
-  int unsigned recent_class [              $];
-  bit          recent_zone  [              $];
-  bucket_t     recent_bucket[              $];
-  bit          recent_half  [              $];
+  int unsigned recent_class   [              $];
+  bit          recent_zone    [              $];
+  bucket_t     recent_bucket  [              $];
+  bit          recent_half    [              $];
   bucket_t     hot_bucket;
   int unsigned resets_done;
+  int unsigned clears_dropped;
 
   initial begin
     clk = 1'b0;
@@ -479,21 +470,12 @@ module tb_calendar
       end
     end
 
-    for (int i = 0; i < 2; i++) begin
-      class_id = $urandom_range(0, NUM_CLASSES - 1);
-      if ((recent_class.size() > 0) && ($urandom_range(0, 1) == 0)) begin
-        int unsigned pick;
-        pick = $urandom_range(0, recent_class.size() - 1);
-        probe_class[i] = class_id_t'(recent_class[pick]);
-        probe_zone[i] = recent_zone[pick];
-        probe_bucket[i] = recent_bucket[pick];
-        probe_half[i] = ($urandom_range(0, 1) == 0) ? recent_half[pick] : !recent_half[pick];
-      end else begin
-        probe_class[i]  = class_id_t'(class_id);
-        probe_zone[i]   = 1'($urandom);
-        probe_bucket[i] = random_bucket();
-        probe_half[i]   = 1'($urandom);
-      end
+    // Clear only a set half, as the walker does
+    if (clear_valid && !model_bits[int'(clear_class)][abs_index(
+            clear_zone, clear_bucket, clear_half
+        )]) begin
+      clear_valid = 1'b0;
+      clears_dropped++;
     end
   endtask
 
@@ -598,10 +580,6 @@ module tb_calendar
     if (pending.size() == 2) begin
       void'(pending.pop_front());
     end
-    for (int i = 0; i < 2; i++) begin
-      check(probe_set[i] == model_bits[int'(probe_class[i])][abs_index(
-            probe_zone[i], probe_bucket[i], probe_half[i])], "probe");
-    end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       check(nonempty[c] == (model_bits[c] != '0), "nonempty");
     end
@@ -697,6 +675,7 @@ module tb_calendar
     passed = 0;
     failed = 0;
     resets_done = 0;
+    clears_dropped = 0;
     race_state = 32'h2545_f491;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       model_bits[c]   = '0;
@@ -780,6 +759,7 @@ module tb_calendar
       check(half_seen[k] > 0, "half case never seen");
     end
     check(resets_done == 1, "reset under traffic");
+    $display("clears of unset halves left out: %0d", clears_dropped);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) begin

@@ -191,6 +191,12 @@ module tb_departure
   class_id_t                               last_wr_class;
   position_t                               last_wr_position;
   flow_id_t                                last_wr_data;
+  logic                                    list_rd_en           [          2];
+  flow_id_t                                list_rd_flow         [          2];
+  flow_list_t                              list_rd_data         [          2];
+  logic                                    list_wr_en;
+  flow_id_t                                list_wr_flow;
+  flow_list_t                              list_wr_data;
 
   // Calendar
   logic                                    set_valid            [          2];
@@ -216,11 +222,6 @@ module tb_departure
   logic            [         BUCKET_W-1:0] result_bucket;
   logic                                    result_half;
   logic            [     SEARCH_TAG_W-1:0] result_tag;
-  class_id_t                               probe_class          [          2];
-  logic                                    probe_zone           [          2];
-  logic            [         BUCKET_W-1:0] probe_bucket         [          2];
-  logic                                    probe_half           [          2];
-  logic                                    probe_set            [          2];
   logic            [      NUM_CLASSES-1:0] calendar_nonempty;
 
   // Testbench state
@@ -357,7 +358,13 @@ module tb_departure
       .i_last_wr_en       (last_wr_en),
       .i_last_wr_class    (last_wr_class),
       .i_last_wr_position (last_wr_position),
-      .i_last_wr_data     (last_wr_data)
+      .i_last_wr_data     (last_wr_data),
+      .i_list_rd_en       (list_rd_en),
+      .i_list_rd_flow     (list_rd_flow),
+      .o_list_rd_data     (list_rd_data),
+      .i_list_wr_en       (list_wr_en),
+      .i_list_wr_flow     (list_wr_flow),
+      .i_list_wr_data     (list_wr_data)
   );
 
   sqm_calendar #(
@@ -390,11 +397,6 @@ module tb_departure
       .o_result_bucket      (result_bucket),
       .o_result_half        (result_half),
       .o_result_tag         (result_tag),
-      .i_probe_class        (probe_class),
-      .i_probe_zone         (probe_zone),
-      .i_probe_bucket       (probe_bucket),
-      .i_probe_half         (probe_half),
-      .o_probe_set          (probe_set),
       .o_nonempty           (calendar_nonempty)
   );
 
@@ -547,6 +549,12 @@ module tb_departure
       .o_last_wr_class       (last_wr_class),
       .o_last_wr_position    (last_wr_position),
       .o_last_wr_data        (last_wr_data),
+      .o_list_rd_en          (list_rd_en),
+      .o_list_rd_flow        (list_rd_flow),
+      .i_list_rd_data        (list_rd_data),
+      .o_list_wr_en          (list_wr_en),
+      .o_list_wr_flow        (list_wr_flow),
+      .o_list_wr_data        (list_wr_data),
       .o_set_valid           (set_valid),
       .o_set_class           (set_class),
       .o_set_zone            (set_zone),
@@ -570,11 +578,6 @@ module tb_departure
       .i_result_bucket       (result_bucket),
       .i_result_half         (result_half),
       .i_result_tag          (result_tag),
-      .o_probe_class         (probe_class),
-      .o_probe_zone          (probe_zone),
-      .o_probe_bucket        (probe_bucket),
-      .o_probe_half          (probe_half),
-      .i_probe_set           (probe_set),
       .o_events              (events),
       .o_class_nonempty      (class_nonempty)
   );
