@@ -97,6 +97,7 @@ module sqm_walker
   flow_id_t old_last          [2];
   flow_id_t old_last_hold_r;
   logic     decided_a;
+  logic     decided_empty_a;
   logic     decided_b;
   logic     decided_empty_b;
   logic     decided_b_r;
@@ -237,16 +238,28 @@ module sqm_walker
     write_a = swapped_r ? deferred_r : ins_r[0];
     tail_a = swapped_r ? swapped_flow_r : read_last[0];
     decided_a = swapped_r || decided_r[0];
+    decided_empty_a = write_a.empty;
     old_last[0] = tail_a;
     old_last[1] = read_last[1];
     decided_b = decided_r[1];
     decided_empty_b = ins_r[1].empty;
+
+    // Find a list empty when its old tail is the inserted flow itself
+    // A flow being inserted is in no list, and the flow list read would return the entry
+    // that the same flow writes in this cycle.
+    if (!decided_a && (tail_a == write_a.flow)) begin
+      decided_a       = 1'b1;
+      decided_empty_a = 1'b1;
+    end
     if (same_bucket(
             write_a.valid, write_a.class_id, write_a.position, ins_r[1].class_id, ins_r[1].position
         )) begin
       old_last[1]     = write_a.flow;
       decided_b       = 1'b1;
       decided_empty_b = 1'b0;
+    end else if (!decided_b && (read_last[1] == ins_r[1].flow)) begin
+      decided_b       = 1'b1;
+      decided_empty_b = 1'b1;
     end
   end
 
@@ -350,7 +363,7 @@ module sqm_walker
           position: write_a.position,
           flow : write_a.flow,
           decided: decided_a,
-          empty: write_a.empty,
+          empty: decided_empty_a,
           old_last: tail_a
       };
     end else if (i_phase_b) begin
@@ -437,6 +450,11 @@ module sqm_walker
   a_list_write_phase_b :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_phase_b && unlist_r) |-> !write_b.valid);
+
+  // Check that no flow is linked behind itself
+  a_no_self_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tql_wr_en |-> (o_tql_wr_flow != o_tql_wr_data));
 
   // Check the flow list is read in phase A only
   a_list_reads :

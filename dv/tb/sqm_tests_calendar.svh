@@ -322,6 +322,37 @@ task automatic test_walker_contention();  /*verilator no_inline_task*/
   finish_test();
 endtask
 
+// One flow alone in class 0, its packets spaced so that one is often admitted in
+// the slot that sends the one before, which empties the flow and its class. The
+// new stamp from V = 0 then lands in the list that the flow has just left, and
+// bucket last of that list still names the flow itself.
+task automatic test_own_tail_refill();  /*verilator no_inline_task*/
+  int unsigned flow;
+  int unsigned length;
+  wait_init();
+  write_ok(ADDR_CTRL, 1);
+  write_ok(ADDR_BUCKET_SHIFT, 14);
+  flow = fresh_flow();
+  write_ok(ADDR_FLOW + 18'(4 * flow), flow_word(1, 0, 256));
+  u_mac.paced = 0;
+  u_mac.hold  = 0;
+
+  // Vary the spacing around one packet every two slots and the half of each stamp
+  for (int unsigned round = 0; round < 600; round++) begin
+    length = (round % 5 == 4) ? 100 + $urandom % 28 : 64 + $urandom % 32;
+    u_fabric.send_any(flow, length);
+    repeat (1 + (round / 25) % 4) @(posedge clk);
+  end
+  tb_note($sformatf(
+          "cycle %0d: %0d admissions of the flow in the slot that emptied its class",
+          now_cycle(),
+          u_scoreboard.model.stat_restart_admit
+          ));
+  if (u_scoreboard.model.stat_restart_admit == 0)
+    tb_fail("no admission met the departure that emptied its flow");
+  finish_test();
+endtask
+
 task automatic run_calendar_test(string name);
   case (name)
     "halves_drain": test_halves_drain();
@@ -329,6 +360,7 @@ task automatic run_calendar_test(string name);
     "window_insert_behind": test_window_insert_behind();
     "bucket_clear_search": test_bucket_clear_search();
     "walker_contention": test_walker_contention();
+    "own_tail_refill": test_own_tail_refill();
     default: tb_fail("unknown test");
   endcase
 endtask
