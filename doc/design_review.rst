@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it,
 and again later from the plan and the requirements alone. Each row is a case
 that broke the plan, with its fix and the test or run that covers it. Where
 the last column says that a run or measurement is not built, that part of
-the case has no test yet.
+the case has no test yet. Rows R22 to R28 come from a review of the calendar
+without probe ports, made from its section of the microarchitecture, the
+table ports and the requirements.
 
 .. list-table::
    :header-rows: 1
@@ -256,3 +258,78 @@ the case has no test yet.
        completes in S(j) + 1). The scoreboard checks the completion cycle of
        every APB access, and the model's ``flow_table_timing`` case the
        boundary.
+   * - R22
+     - Two flows of one half restamped into one empty list in consecutive
+       slots. The second reads bucket last in the cycle that the first writes
+       it, and if it read the old tail it would also find the list empty,
+       write bucket first over the first flow and lose it.
+     - high
+     - No fault in the RTL, because every table returns a write issued in
+       the cycle of the read (``sqm_queue_mem_table``). The calendar section
+       did not say so and now does.
+     - ``fairness``, ``fairness_bucket_order`` and ``one_flow_per_bucket``
+       (equal flows restamped into shared lists), the departure unit test.
+   * - R23
+     - A flow empties and is admitted again in one slot, and its new stamp
+       lands in the list that it has just left. Bucket last of that list names
+       the flow itself, and the flow list read returns the entry that the
+       flow writes in the same cycle, so the list looked non-empty. The flow
+       was linked behind itself and bucket first kept a flow that had left,
+       which would be sent again.
+     - high
+     - An insert whose old tail is its own flow finds its list empty, since
+       a flow that is being inserted is in no list. An assertion checks that
+       no flow is linked behind itself.
+     - ``own_tail_refill`` (one flow alone in its class, refilled in the slot
+       that empties it) on the default and minimum builds,
+       ``restart_arrival``.
+   * - R24
+     - A search from the upper half of a bucket in a word that also holds an
+       earlier set half would return that earlier half if the located word
+       were read whole, and a set racing the search before its start would be
+       taken.
+     - high
+     - No fault in the RTL. The start group is located only through its
+       masked word, the located word is masked below the start half, and a
+       racing set counts only at or after the start. The calendar section now
+       states the masks.
+     - Calendar unit test (starts near a set half, starts in an upper half
+       that skip the lower one), ``formal/calendar``.
+   * - R25
+     - The clear of a half relies on the last-of-list flag of the removed
+       entry, and the section did not say what keeps the flag exact when an
+       insert is appended behind a held or fetched flow.
+     - open
+     - Stated with the units that keep it: the fetch compares with bucket
+       last including pending writes (``sqm_walker``), and an append behind a
+       held entry clears its flag (``sqm_head_window_insert``). The calendar
+       asserts that every clear names a set half.
+     - The assertion in every top-level run, ``halves_drain``,
+       ``halves_one_empty``, ``window_insert_behind``.
+   * - R26
+     - After a class restart, a search from the old start could miss a stamp
+       at bucket 0 of zone 0 and leave the class with a flow but no head, and
+       a search in the restart slot could return the emptied half.
+     - low
+     - No fault in the RTL. A restart ends the class's scan, no insert of the
+       class falls in that slot, and the next search starts behind the next
+       insert, in a later phase A. The section now says so.
+     - ``restart_arrival``, ``pushout_restart``, ``own_tail_refill``.
+   * - R27
+     - The cycle of the invalid flow list entry of a deferred restamp that
+       is dropped was not given, so a clash with another flow list write could
+       not be ruled out.
+     - none
+     - It is written in the phase A in which the restamp would have been
+       written, which carries no other flow list write. Assertions check one
+       write per cycle.
+     - ``walker_contention`` (stamps placed before late restamps) and the
+       assertions in every top-level run.
+   * - R28
+     - One removal per slot with one flow per bucket needs one list found per
+       slot, which holds only if a search result starts the next search
+       without a cycle in between.
+     - low
+     - No fault in the RTL. The result registered in phase B gives the start
+       of the next search in the following phase A. The section now says so.
+     - ``one_flow_per_bucket`` (one removal per slot measured).

@@ -335,10 +335,14 @@ set and a clear of different halves of one word both apply, and the group bit
 follows the word that results, so a word keeps its group bit while either of
 the halves of any of its buckets is set.
 
-A clear must name a set half. The walker clears a half only when the removed
-flow is the last of its list, and that flow set the half when it was
-inserted, at least one slot earlier. ``sqm_calendar`` asserts it. This rule lets the
-search restore a cleared bit without reading its old value (see Search).
+A clear must name a set half. The walker clears a half when the removed
+entry carries the last-of-list flag, and that flow set the half when it was
+inserted, at least one slot earlier. The flag is exact for two reasons. A
+fetch compares its flow with bucket last including the writes that have not
+reached the table (``sqm_walker``), and an insert appended behind a held entry
+clears that entry's flag in the slot of the insert (``sqm_head_window_insert``).
+``sqm_calendar`` asserts the rule. It lets the search restore a cleared bit
+without reading its old value (see Search).
 
 The bitmap keeps a bit per half, not the bit per bucket of the plan, with the
 half state in the bucket tables. With a bit per bucket, every search result
@@ -365,14 +369,20 @@ out of every plane.
      - Work
    * - locate (issue cycle)
      - the start word, the group and block bits of both planes of the class
-     - masks the start word below the start half, the start block below the
-       start group and the zone below the start block, and takes the first
-       group with a set bit, in the start zone and then, when the start zone
-       is the current zone, in the other zone
+     - masks the start word below the start half, the start block up to and
+       including the start group and the zone up to and including the start
+       block, and takes the first group with a set bit, in the start zone and
+       then, when the start zone is the current zone, in the other zone
    * - resolve (next cycle)
      - the located word
-     - takes the first set half of the located word, unless a set issued in
-       either cycle lies before it
+     - masks the located word below the start half when it is the start
+       group, and takes its first set half, unless a set issued in either
+       cycle lies before it
+
+The start group can therefore be located only through its masked word, and a
+half below the start is never returned. A set issued with the search or while
+it is in flight is taken only when it is of the searched class and at or after
+the start.
 
 A search sees every set and clear issued before it, and every set issued with
 it or while it is in flight. It does not see a clear issued with it or while
@@ -405,6 +415,17 @@ The head windows issue searches in phase A only and the walker clears in
 phase B only, so at the top level a clear never meets the locate stage of a
 search. Only the calendar unit test reaches that case.
 
+The result of a search issued in phase A of slot k is registered at the end of
+phase B. In phase A of slot k + 1 it gives the start of the next search of the
+class directly (``sqm_head_window_plan``), so a class can find one list in
+every slot, which one removal per slot with one flow per bucket needs.
+
+A restart of a class ends its walker's scan. No insert of the class falls in
+the slot of the restart, because a stamp or restamp of that slot would hold a
+packet of the class. No search is issued for the class until its next insert,
+in phase B of a later slot, and that search starts behind the insert. It
+therefore never returns a half that the restart emptied.
+
 Empty lists
 ~~~~~~~~~~~
 
@@ -417,14 +438,23 @@ because flows leave a list from its head only. Bucket last is never cleared,
 so after its list empties it still names a flow that has moved to another list
 or holds no packet. The sweep clears every flow list entry.
 
+Every table returns a write issued in the same cycle as a read of the same
+address (``sqm_queue_mem_table``), so a read sees every write up to and
+including its own cycle. An insert therefore reads in bucket last the second
+insert of the slot before, which writes it in the same cycle.
+
 The first insert of a slot is the flow stamped in the slot before, and the
-second insert is the restamp. Two cases are decided in the slot of the
-inserts, without the table:
+second insert is the restamp. Three cases are decided without the table:
 
 * When the second insert goes to the list of the first, its list is not
   empty and its old tail is the first insert.
 * When the removal of the slot took the last flow of the list, the list is
   empty.
+* When the old tail is the inserted flow itself, the list is empty, because a
+  flow that is being inserted is in no list. The table read would return the
+  entry that the same flow writes in that cycle. This happens when a flow
+  empties and is admitted again in one slot, and its new stamp lands in the
+  list that it has just left.
 
 .. list-table::
    :header-rows: 1
@@ -449,7 +479,10 @@ The flow list is written with every insert's timing queue entry. A removal
 that leaves its flow without packets writes an invalid entry in phase B of
 the next slot, the cycle that a restamp would have used. A pushed-out flow's
 restamp that ``sqm_walker`` defers behind a stamp and then drops writes an
-invalid entry in its phase A.
+invalid entry in the phase A in which it would have been written. The stamp
+that took its place was written in the phase B before, so that phase A has no
+other flow list write. Assertions in ``sqm_walker`` check that each cycle
+carries one flow list write and that no flow is linked behind itself.
 
 The flow list reads of phase A of slot k + 1 see every write up to that cycle.
 The writes still to come for slot k are those of its removed flow, which has
