@@ -565,6 +565,9 @@ module sqm_queue_mem
   end
 
   for (genvar copy = 0; copy < 2; copy++) begin : g_list
+    flow_list_t list_rd_data;
+    logic       list_beyond_r;
+
     sqm_queue_mem_table #(
         .DEPTH(NUM_FLOWS),
         .WIDTH($bits(flow_list_t))
@@ -572,11 +575,22 @@ module sqm_queue_mem
         .i_clk    (i_clk),
         .i_rd_en  (i_list_rd_en[copy]),
         .i_rd_addr(FLOW_IDX_W'(i_list_rd_flow[copy])),
-        .o_rd_data(o_list_rd_data[copy]),
+        .o_rd_data(list_rd_data),
         .i_wr_en  (list_wr_en),
         .i_wr_addr(list_wr_addr),
         .i_wr_data(list_wr_data)
     );
+
+    // Give no list for a flow number past the build's flows
+    // Bucket last is never initialized, so a list that was never used can name
+    // such a flow, and its low bits would alias a real one.
+    always_ff @(posedge i_clk) begin
+      if (i_list_rd_en[copy]) begin
+        list_beyond_r <= (32'(i_list_rd_flow[copy]) >= NUM_FLOWS);
+      end
+    end
+
+    assign o_list_rd_data[copy] = list_beyond_r ? '0 : list_rd_data;
   end
 
 `ifndef SYNTHESIS
