@@ -333,3 +333,15 @@ table ports and the requirements.
      - No fault in the RTL. The result registered in phase B gives the start
        of the next search in the following phase A. The section now says so.
      - ``one_flow_per_bucket`` (one removal per slot measured).
+   * - R29
+     - Found by the departure unit test, not by the review. Bucket last is not
+       initialized, so a list that was never used can name a flow number at
+       or above ``NUM_FLOWS``. The flow list read used its low bits, which can
+       be the flow being inserted, whose entry is written in the same cycle,
+       so an empty list looked non-empty and bucket first was never written.
+     - high
+     - The flow list returns no list for a flow number past the build's
+       flows.
+     - Departure unit cases ``restamp_insert`` (8 classes, 1,024 flows) and
+       ``random`` seed 4, which failed before the fix, and every run of the
+       minimum build.

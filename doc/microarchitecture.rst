@@ -436,7 +436,10 @@ list that it is in (class, zone, bucket and half) and a valid bit. A list is
 empty exactly when the flow that bucket last names is no longer in that list,
 because flows leave a list from its head only. Bucket last is never cleared,
 so after its list empties it still names a flow that has moved to another list
-or holds no packet. The sweep clears every flow list entry.
+or holds no packet. The sweep clears every flow list entry. Bucket last is not
+swept, so a list that was never used can name any flow number of the full
+width. ``sqm_queue_mem`` returns no list for a number at or above
+``NUM_FLOWS``, whose low bits would otherwise read the entry of a real flow.
 
 Every table returns a write issued in the same cycle as a read of the same
 address (``sqm_queue_mem_table``), so a read sees every write up to and
