@@ -102,7 +102,15 @@ about 11 minutes of CPU time) and the mutant copies.
 ## Measured results
 
 Each figure names the make target that measured it. All were run on this
-machine, on the RTL of this repository unless the line says otherwise.
+machine. The figures of `make test`, `make coverage`, `make long` and
+`make loss` were measured on the RTL before the walker grants became all-pairs
+compares, the bucket of a packet that takes a pushed-out head's place was
+prepared a cycle ahead and the transmit entry lost its reason field. On this
+RTL, the departure unit test (39 runs), every `min` line of
+`dv/tests/cases/regress.txt` (67 pass, and the listed `loss_ratio` point fails
+as before) and its `default` lines of `lone_flow_rate`, `lone_flow_pushout`,
+`one_flow_per_bucket`, `rate_pushout`, `fairness` and `fairness_bucket_order`
+(6 pass, with the figures below) were run again.
 
 | Result | Figure | Target |
 |---|---|---|
@@ -118,10 +126,10 @@ machine, on the RTL of this repository unless the line says otherwise.
 | Calendar search returns the earliest set bucket half in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 cycles | `make formal` |
 | Line and branch coverage of the RTL | 99.6 % of lines, 99.4 % of branches (the head window's files `sqm_head_window.sv`, `sqm_head_window_plan.sv` and `sqm_head_window_insert.sv` at 100 %, 100 % and 94.7 % of lines, 100 %, 97.8 % and 98.1 % of branches), 39 of 41 cover points | `make coverage` |
-| Mutants (deliberate one-line faults on copies) | 30 rows: 26 killed, 3 proved equivalent (m012 and m036 by eqy, m043 by a SymbiYosys miter with a checked invariant), 1 waived (m046, a field that the top level drops). m002, m011, m018 and m045 left the table when the head window was rewritten, m015 and m030 when the calendar gained half bits, and m046 to m051 were drawn in their place. m005, m049 and m050 moved with their lines when the head window was split into three files | `make mutants` |
+| Mutants (deliberate one-line faults on copies) | 30 rows. In their last runs, made on the RTL before the walker grants became all-pairs compares, 26 were killed and 3 proved equivalent (m012 and m036 by eqy, m043 by a SymbiYosys miter with a checked invariant). m002, m011, m018 and m045 left the table when the head window was rewritten, m015 and m030 when the calendar gained half bits, and m046 to m051 were drawn in their place. m046 left when the transmit entry lost its unused reason field, and m052 was drawn in its place. m052 alone was run on this RTL, on a copy made with the functions of `scripts/mutants/mutants.py` and a build without separate modules, with `STOP_ON_FAIL=1 dv/run_regress.sh dv/tests/cases/mutant_quick.txt`, and `min registers 5` kills it. m005, m049 and m050 moved with their lines when the head window was split into three files. m036 changes the default of a search start that is now an OR over the granted class, so its proof no longer applies, and it was not run again | `make mutants` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types, flow entries written through its field macros | 84 registers (default) and 48 (minimum), every value and access type as the header gives | `make test` (`register_header`) |
 | Completion of an access whose setup phase is cycle 0 after a reset under traffic, 8 resets per run, both builds | register read or write in cycle 1, flow-table read or write in cycle `INIT_CYCLES` + 3, a descriptor valid from cycle 0 transferred in cycle `INIT_CYCLES` | `make test` (`reset_first_cycle`) |
-| Exact schedule at the default build: the 20 acceptance seeds, each with three resets under traffic and 200,000 packets after the last (about 300,000 in all), inverse weights from 1/256 to above 100,000, random MAC stalls | all 20 pass on this RTL, 0 mismatches, 642 to 1,255 s a seed. The 10 further seeds of the list without resets were not run on this RTL | `make long` (the 20 reset lines of `dv/tests/cases/long.txt`, split over two runs of `dv/run_regress.sh`) |
+| Exact schedule at the default build: the 20 acceptance seeds, each with three resets under traffic and 200,000 packets after the last (about 300,000 in all), inverse weights from 1/256 to above 100,000, random MAC stalls | all 20 pass, 0 mismatches, 642 to 1,255 s a seed. The 10 further seeds of the list without resets were not run | `make long` (the 20 reset lines of `dv/tests/cases/long.txt`, split over two runs of `dv/run_regress.sh`) |
 | Mixed parameter ends, every transfer and register read compared with the model: `flows_max` (16,384 flows, 2,048 cells, 4 delay classes, 1,024 buckets) and `cells_max` (1,024 flows, 16,384 cells, 2 delay classes, 4,096 buckets) | 16 of 16 pass, 8 runs on each build, on the RTL before the head window fix of `walker_contention`, the split of the head window and the departure, the merged first-set search and the simpler meter and loss weight reads | `make long` (`dv/tests/cases/params.txt`), run alone with `dv/run_regress.sh` |
 
 
