@@ -25,11 +25,11 @@ Design
   (-423.2 ps, -444.9 ps, -198.4 ps and -853.2 ps) that only the full run can
   confirm. In ``sqm_head_window`` these end at ``o_head_source``,
   ``o_head_valid_next``, ``o_append_hit`` and ``o_append_base``, and every
-  path into its registers meets the period. ``sqm_calendar``, synthesized
-  alone at 4 classes and 1,024 buckets per zone, fails by 288.8 ps on the
-  probe path from ``i_probe_class`` to ``o_probe_set``, also from input to
-  output. The bit per bucket half added one 2:1 level to that read (-221.9 ps
-  with one list per bucket). Its paths from registers have +1,629.7 ps.
+  path into its registers meets the period. The probe path of
+  ``sqm_calendar``, which failed by 288.8 ps in a unit run, is gone with its
+  probe ports. The calendar without them has not been synthesized. A run of
+  ``syn/run_synth.sh`` at 4 classes and 1,024 buckets per zone was stopped
+  in ABC after 75 minutes on a loaded machine.
 * A weight write changes the products only of packets transferred from two
   cycles before the write completes (see Flow-table writes in
   ``doc/interface.rst``). Packets that are buffered or wait in the input
@@ -145,8 +145,10 @@ Sign-off
 * ``make synth`` of the full-size build has not finished in two attempts.
   ABC ran out of memory after 53 minutes on a shared machine the first time
   and was stopped after 60 minutes the second, both while mapping the
-  calendar, which enters ABC as about 926,000 generic gates (the departure
-  as 446,000). No cell count or slack of the full-size build exists. The
+  calendar as it was then, with its probe ports and the read of the cleared
+  word, which entered ABC as about 926,000 generic gates (the departure as
+  446,000). The calendar without those reads has not been run at full size.
+  No cell count or slack of the full-size build exists. The
   per-unit figures of ``make synth UNIT=...`` in the README are the best
   figures.
 * ``make pnr`` does not exist. The block, with its bitmaps in flip-flops, is

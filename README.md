@@ -137,7 +137,9 @@ the minimum build's size (4 classes, 1,024 buckets per zone), made with
 `syn/run_synth.sh` because `make synth` takes a unit with its default
 parameters only. The same run with one list per bucket gave 123,250 cells,
 +738.7 ps into registers, +1,692.9 ps from register to register and -221.9 ps
-into outputs. The rows of `sqm_head_window`, `sqm_departure_fetch`,
+into outputs. Both runs were made before the calendar lost its probe ports
+and the read of the cleared word, and the calendar without them has not been
+synthesized. The rows of `sqm_head_window`, `sqm_departure_fetch`,
 `sqm_departure_apply` and `sqm_queue_mem` were measured before two lists per
 bucket added the half to their positions, and have not been run again. The
 `sqm_head_window` row is the whole window before it was split into
