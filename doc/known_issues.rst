@@ -17,11 +17,11 @@ Design
   to the bucket of a next finish time (``o_place``) and by -45.9 ps from the
   held counts to the granted fetch. In ``sqm_head_window`` these end at ``o_head_source``,
   ``o_head_valid_next``, ``o_append_hit`` and ``o_append_base``, and every
-  path into its registers meets the period. ``sqm_calendar``, synthesized
-  alone at 4 classes and 1,024 buckets per zone, fails by 288.8 ps on the
-  probe path from ``i_probe_class`` to ``o_probe_set``, also from input to
-  output. The bit per bucket half added one 2:1 level to that read (-221.9 ps
-  with one list per bucket). Its paths from registers have +1,629.7 ps.
+  path into its registers meets the period. The probe path of
+  ``sqm_calendar``, which failed by 288.8 ps in a unit run, is gone with its
+  probe ports. The calendar without them has not been synthesized. A run of
+  ``syn/run_synth.sh`` at 4 classes and 1,024 buckets per zone was stopped
+  in ABC after 75 minutes on a loaded machine.
 * A weight write changes the products only of packets transferred from two
   cycles before the write completes (see Flow-table writes in
   ``doc/interface.rst``). Packets that are buffered or wait in the input
@@ -132,6 +132,15 @@ Verification
   head window and the departure into smaller modules, the merged first-set
   search of the calendar and the simpler meter and loss weight reads. The 10
   further seeds without resets were not run on either.
+* The calendar without probe ports (a flow list table for empty lists, and
+  the links of the inserts a cycle later) came after the figures above. On
+  it, the calendar unit test (6 runs), ``make formal-calendar``, the
+  departure unit test (37 runs), ``make lint``, ``make elab`` and all 69
+  ``min`` lines of ``dv/tests/cases/regress.txt`` were run, with
+  ``dv/run_regress.sh`` on plain builds. They pass, except the known
+  ``loss_ratio`` line. The ``default`` lines, ``make long``, the lines of
+  ``params.txt``, ``make coverage``, ``make mutants`` and the conservation
+  proofs were not run on it.
 
 Sign-off
 --------
@@ -139,8 +148,10 @@ Sign-off
 * ``make synth`` of the full-size build has not finished in two attempts.
   ABC ran out of memory after 53 minutes on a shared machine the first time
   and was stopped after 60 minutes the second, both while mapping the
-  calendar, which enters ABC as about 926,000 generic gates (the departure
-  as 446,000). No cell count or slack of the full-size build exists. The
+  calendar as it was then, with its probe ports and the read of the cleared
+  word, which entered ABC as about 926,000 generic gates (the departure as
+  446,000). The calendar without those reads has not been run at full size.
+  No cell count or slack of the full-size build exists. The
   per-unit figures of ``make synth UNIT=...`` in the README are the best
   figures.
 * ``make pnr`` does not exist. The block, with its bitmaps in flip-flops, is
