@@ -26,7 +26,6 @@ module sqm_admission
     output logic      [ FLOW_IDX_W-1:0] o_lookup_flow,
     input  flow_cfg_t                   i_lookup_cfg,
     output adm_cand_t                   o_cand,
-    output adm_cand_t                   o_cand_next,
     input  logic      [NUM_CLASSES-1:0] i_head_visible,
     input  cells_t                      i_head_cells       [NUM_CLASSES],
     input  logic                        i_tx_credit,
@@ -361,12 +360,6 @@ module sqm_admission
   end
 
   assign o_cand = cand_r;
-
-  // Show the next candidate in phase B, for the sums that the departure forms ahead
-  always_comb begin
-    o_cand_next       = queue_head;
-    o_cand_next.valid = !queue_empty;
-  end
 
   // Check the candidate against the buffer for no departure and each class's departure.
   // A departure makes room only for an excess over the limit below 64 cells.

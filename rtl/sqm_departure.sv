@@ -19,7 +19,6 @@ module sqm_departure
 
     // Admission
     input  adm_cand_t                   i_cand,
-    input  adm_cand_t                   i_cand_next,
     input  logic                        i_take,
     input  logic                        i_admit,
     input  logic                        i_invalid_discard,
@@ -186,7 +185,6 @@ module sqm_departure
   window_entry_t head                [NUM_CLASSES];
   finish_t       chain_finish        [NUM_CLASSES];
   position_t     chain_position      [NUM_CLASSES];
-  position_t     merge_position;
   logic          remove              [NUM_CLASSES];
   logic          restart             [NUM_CLASSES];
   window_entry_t insert_entry        [          2];
@@ -262,7 +260,6 @@ module sqm_departure
       .i_zone_after          (i_vt_zone_after),
       .i_zone_flip           (i_vt_zone_flip),
       .i_cand                (i_cand),
-      .i_cand_next           (i_cand_next),
       .i_tx_credit           (tx_credit),
       .i_discard_due         (i_discard_due),
       .i_victim_class        (i_victim_class),
@@ -283,7 +280,6 @@ module sqm_departure
       .o_head                (head),
       .o_chain_finish        (chain_finish),
       .o_chain_position      (chain_position),
-      .o_merge_position      (merge_position),
       .i_remove              (remove),
       .i_restart             (restart),
       .i_window_flows        (window_flows),
@@ -396,7 +392,6 @@ module sqm_departure
       .i_head_valid          (head_valid),
       .i_chain_finish        (chain_finish),
       .i_chain_position      (chain_position),
-      .i_merge_position      (merge_position),
       .o_victim_valid        (victim_valid),
       .o_removed             (removed),
       .o_reuse               (reuse),

@@ -32,7 +32,6 @@ module sqm_departure_apply
     input  logic          i_head_valid    [NUM_CLASSES],
     input  finish_t       i_chain_finish  [NUM_CLASSES],
     input  position_t     i_chain_position[NUM_CLASSES],
-    input  position_t     i_merge_position,
     output logic          o_victim_valid,
     output logic          o_removed,
     output logic          o_reuse,
@@ -132,8 +131,6 @@ module sqm_departure_apply
   logic          appended;
   logic          removed;
   logic          merge_admitted;
-  finish_t       chain_finish;
-  position_t     chain_position;
   logic          continues;
   logic          append_merged;
   logic          class_empty;
@@ -278,17 +275,16 @@ module sqm_departure_apply
 
   // Restamp of the removed flow from the finish times formed ahead
   always_comb begin
-    chain_finish   = '0;
-    chain_position = '0;
+    finish_t   next_finish;
+    position_t next_position;
+    next_finish   = '0;
+    next_position = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (i_removal_class == class_id_t'(c)) begin
-        chain_finish   = i_chain_finish[c];
-        chain_position = i_chain_position[c];
+        next_finish   = i_chain_finish[c];
+        next_position = i_chain_position[c];
       end
     end
-  end
-
-  always_comb begin
     o_restamp_entry       = '0;
     o_restamp_entry.flow  = victim.flow;
     o_restamp_entry.ready = 1'b1;
@@ -304,17 +300,19 @@ module sqm_departure_apply
       o_restamp_entry.next_desc     = victim.after_valid ? victim.after_desc : alloc_desc;
       o_restamp_entry.next_product  = victim.after_valid ? victim.after_product : i_cand.product;
       o_restamp_entry.next_finished = 1'b1;
-      o_restamp_entry.next_finish   = chain_finish;
+      o_restamp_entry.next_finish   = next_finish;
       o_restamp_entry.next_placed   = 1'b1;
-      o_restamp_entry.next_position = chain_position;
+      o_restamp_entry.next_position = next_position;
       if (victim.after_valid) begin
         o_restamp_entry.after_valid   = i_link_rd_data.valid;
         o_restamp_entry.after_desc    = i_link_rd_data.next;
         o_restamp_entry.after_product = i_link_rd_data.product;
       end
     end else begin
-      o_restamp_entry.position  = i_merge_position;
-      o_restamp_entry.finish    = chain_finish;
+      // The pushed-out head leaves the packet appended in this slot, whose bucket is found
+      // here from the finish time formed in the decision cycle.
+      o_restamp_entry.position  = next_position;
+      o_restamp_entry.finish    = next_finish;
       o_restamp_entry.head_desc = alloc_desc;
       o_restamp_entry.length    = i_cand.length;
       o_restamp_entry.handle    = i_cand.handle;
@@ -493,14 +491,6 @@ module sqm_departure_apply
   endproperty
   a_slot_writes :
   assert property (p_slot_writes);
-
-  // Check the bucket formed ahead for a packet that takes a pushed-out head's place
-  property p_merge_position;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (removed && merge_admitted && !victim.next_valid) |-> (i_merge_position == chain_position);
-  endproperty
-  a_merge_position :
-  assert property (p_merge_position);
 
   // Check the next packet of a removed head has its finish time and bucket
   property p_restamp_ready;

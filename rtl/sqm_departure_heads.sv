@@ -23,10 +23,6 @@ module sqm_departure_heads
 
     // Admission and the removal decision
     input  adm_cand_t                       i_cand,
-    // Only the class and product of the next candidate are used here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  adm_cand_t                       i_cand_next,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            i_tx_credit,
     input  logic                            i_discard_due,
     input  class_id_t                       i_victim_class,
@@ -49,7 +45,6 @@ module sqm_departure_heads
     output window_entry_t o_head          [NUM_CLASSES],
     output finish_t       o_chain_finish  [NUM_CLASSES],
     output position_t     o_chain_position[NUM_CLASSES],
-    output position_t     o_merge_position,
 
     // Slot effects on the windows
     input logic                              i_remove        [NUM_CLASSES],
@@ -138,11 +133,6 @@ module sqm_departure_heads
   due_t                               insert_due         [          2];
   logic                               key_valid          [NUM_CLASSES];
   logic          [WINDOW_COUNT_W-1:0] window_count       [NUM_CLASSES];
-  finish_t                            second_finish      [NUM_CLASSES];
-  finish_t                            merge_sum          [          4];
-  finish_t                            merge_sum_r        [          4];
-  logic          [               3:0] head_source_r      [NUM_CLASSES];
-  position_t                          merge_position_r;
 
   // Phase A decision
   logic                               edd_valid;
@@ -156,7 +146,6 @@ module sqm_departure_heads
   logic                               removal_head_valid;
   length_t                            departing_length;
   logic                               departing_next;
-  position_t                          merge_position;
 
   // Head windows
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_window
@@ -212,70 +201,11 @@ module sqm_departure_heads
         .o_head_valid_next (head_valid_next[c]),
         .o_head_source     (head_source[c]),
         .o_second_due      (second_due[c]),
-        .o_second_finish   (second_finish[c]),
         .o_count           (window_count[c])
     );
     assign o_head_visible[c] = key_valid[c];
     assign o_head_cells[c]   = length_cells(o_head[c].length);
   end
-
-  // Add the next candidate's product to every entry that can head its class in the next slot
-  // A pushed-out head without a next packet leaves its place to a packet of its flow admitted
-  // in the same slot. That packet's bucket is formed here, a cycle ahead of the removal, from the
-  // head that the slot will hold.
-  always_comb begin
-    finish_t base[4];
-    base[0] = '0;
-    base[1] = '0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (i_cand_next.class_id == class_id_t'(c)) begin
-        base[0] = o_head[c].finish;
-        base[1] = second_finish[c];
-      end
-    end
-    base[2] = i_insert_entry[0].finish;
-    base[3] = i_insert_entry[1].finish;
-    for (int j = 0; j < 4; j++) begin
-      merge_sum[j] = base[j] + FIN_W'(i_cand_next.product);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_phase_b) begin
-      merge_sum_r   <= merge_sum;
-      head_source_r <= head_source;
-    end
-  end
-
-  // Select the sum of the head that stands and find its bucket
-  always_comb begin
-    logic    [3:0] source;
-    finish_t       finish;
-    shift_t        shift;
-    source = '0;
-    shift  = '0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (i_cand.class_id == class_id_t'(c)) begin
-        source = head_source_r[c];
-        shift  = i_bucket_shift[c];
-      end
-    end
-    finish = merge_sum_r[0];
-    for (int j = 1; j < 4; j++) begin
-      if (source[j]) begin
-        finish = merge_sum_r[j];
-      end
-    end
-    merge_position = position_of(finish, shift, BUCKET_W);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_phase_a) begin
-      merge_position_r <= merge_position;
-    end
-  end
-
-  assign o_merge_position = merge_position_r;
 
   // Choose the departure by earliest due date
   always_comb begin

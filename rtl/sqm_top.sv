@@ -87,7 +87,6 @@ module sqm_top
   logic         [  FLOW_IDX_W-1:0] lookup_flow;
   flow_cfg_t                       lookup_cfg;
   adm_cand_t                       cand;
-  adm_cand_t                       cand_next;
   logic                            step1_valid;
   logic         [ NUM_CLASSES-1:0] step1_onehot;
   cells_t                          head_cells           [NUM_CLASSES];
@@ -343,7 +342,6 @@ module sqm_top
       .o_lookup_flow      (lookup_flow),
       .i_lookup_cfg       (lookup_cfg),
       .o_cand             (cand),
-      .o_cand_next        (cand_next),
       .i_head_visible     (head_visible),
       .i_head_cells       (head_cells),
       .i_tx_credit        (tx_credit),
@@ -570,7 +568,6 @@ module sqm_top
       .i_cycle_next          (cycle_next),
       .i_bucket_shift        (bucket_shift),
       .i_cand                (cand),
-      .i_cand_next           (cand_next),
       .i_take                (take),
       .i_admit               (admit),
       .i_invalid_discard     (invalid_discard),

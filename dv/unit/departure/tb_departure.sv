@@ -60,7 +60,6 @@ module tb_departure
 
   // Stimulus registers
   adm_cand_t                               cand;
-  adm_cand_t                               cand_next;
   logic                                    admit;
   logic                                    discard_due;
   logic                                    push_request_r;
@@ -70,7 +69,7 @@ module tb_departure
   due_t                                    cycle_next;
   logic                                    jump_pending;
   due_t                                    jump_value;
-  shift_t                                  bucket_shift             [NUM_CLASSES];
+  shift_t                                  bucket_shift         [NUM_CLASSES];
 
   // Unit outputs seen by the checks
   logic                                    init_done;
@@ -78,7 +77,7 @@ module tb_departure
   logic                                    phase_a;
   logic                                    phase_b;
   logic            [      NUM_CLASSES-1:0] head_visible;
-  cells_t                                  head_cells               [NUM_CLASSES];
+  cells_t                                  head_cells           [NUM_CLASSES];
   logic                                    tx_credit;
   logic                                    step1_valid;
   logic            [      NUM_CLASSES-1:0] step1_onehot;
@@ -117,10 +116,10 @@ module tb_departure
   logic                                    vt_step3_empty;
   class_id_t                               vt_removed_class;
   epoch_t                                  vt_removed_epoch;
-  logic                                    vt_zone                  [NUM_CLASSES];
-  logic                                    vt_zone_after            [NUM_CLASSES];
-  logic                                    vt_zone_flip             [NUM_CLASSES];
-  finish_t                                 vt_virtual               [NUM_CLASSES];
+  logic                                    vt_zone              [NUM_CLASSES];
+  logic                                    vt_zone_after        [NUM_CLASSES];
+  logic                                    vt_zone_flip         [NUM_CLASSES];
+  finish_t                                 vt_virtual           [NUM_CLASSES];
 
   // Queue memory
   flow_cfg_t                               lookup_cfg;
@@ -200,11 +199,11 @@ module tb_departure
   flow_list_t                              list_wr_data;
 
   // Calendar
-  logic                                    set_valid                [          2];
-  class_id_t                               set_class                [          2];
-  logic                                    set_zone                 [          2];
-  logic            [         BUCKET_W-1:0] set_bucket               [          2];
-  logic                                    set_half                 [          2];
+  logic                                    set_valid            [          2];
+  class_id_t                               set_class            [          2];
+  logic                                    set_zone             [          2];
+  logic            [         BUCKET_W-1:0] set_bucket           [          2];
+  logic                                    set_half             [          2];
   logic                                    clear_valid;
   class_id_t                               clear_class;
   logic                                    clear_zone;
@@ -227,12 +226,12 @@ module tb_departure
 
   // Testbench state
   departure_model                          model;
-  request_t                                requests                 [          $];
-  expected_t                               expected_tx              [          $];
-  expected_t                               expected_pushout         [          $];
-  longint unsigned                         transfer_cycles          [          $];
-  int unsigned                             flow_class_cfg           [  NUM_FLOWS];
-  int unsigned                             class_shift              [NUM_CLASSES];
+  request_t                                requests             [          $];
+  expected_t                               expected_tx          [          $];
+  expected_t                               expected_pushout     [          $];
+  longint unsigned                         transfer_cycles      [          $];
+  int unsigned                             flow_class_cfg       [  NUM_FLOWS];
+  int unsigned                             class_shift          [NUM_CLASSES];
   longint unsigned                         cycle_index;
   int unsigned                             departures;
   int unsigned                             returned_credits;
@@ -261,9 +260,6 @@ module tb_departure
   longint                                  first_removal_slot;
   longint                                  last_removal_slot;
   int unsigned                             window_removals;
-  int unsigned                             lister_half_inserts;
-  int unsigned                             late_lister_half_inserts;
-  int unsigned                             late_lister_stamps;
   bit                                      measure_rate;
 
   assign phase_a = init_done && !slot_phase;
@@ -449,7 +445,6 @@ module tb_departure
       .i_cycle_next          (cycle_next),
       .i_bucket_shift        (bucket_shift),
       .i_cand                (cand),
-      .i_cand_next           (cand_next),
       .i_take                (admit),
       .i_admit               (admit),
       .i_invalid_discard     (1'b0),
@@ -741,7 +736,7 @@ module tb_departure
   task automatic prepare_candidate();
     request_t request;
     bit       found = 1'b0;
-    cand_next.valid = 1'b0;
+    cand.valid <= 1'b0;
     if (model.total_packets() >= PACKET_LIMIT) return;
     case (gen_mode)
       GEN_SCRIPT: begin
@@ -792,7 +787,7 @@ module tb_departure
       next.due      = due_counter + 1 + request.due_offset;
       next.product  = product_t'(request.length) * product_t'(weight_of(class_id));
       next_handle   = (next_handle + 1) % (1 << HANDLE_W);
-      cand_next     = next;
+      cand <= next;
     end
   endtask
 
@@ -831,8 +826,7 @@ module tb_departure
   // Drive the stimulus and check every slot
   always @(posedge clk) begin
     if (!rst_n) begin
-      cand.valid <= 1'b0;
-      cand_next.valid = 1'b0;
+      cand.valid     <= 1'b0;
       push_request_r <= 1'b0;
       push_victim_r  <= '0;
       tx_ready       <= 1'b0;
@@ -865,7 +859,7 @@ module tb_departure
       end
       if (phase_a) run_slot();
       if (phase_b) begin
-        cand <= cand_next;
+        prepare_candidate();
         prepare_pushout();
       end
       case (mac_mode)
@@ -876,33 +870,6 @@ module tb_departure
       due_counter <= cycle_next;
       jump_pending = 1'b0;
       cycle_index++;
-    end
-  end
-
-  // Count the inserts of class 0 that land in the bucket half that its walker lists next
-  always @(posedge clk) begin
-    if (u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_1.i_inserting &&
-        u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_1.i_walk.lister_valid &&
-        u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_1.i_walk.lister.same[1]) begin
-      lister_half_inserts++;
-      if (u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_1.i_walk.lister_late) begin
-        late_lister_half_inserts++;
-      end
-    end
-    if (u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_0.i_inserting &&
-        u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_0.i_walk.lister_valid &&
-        u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_0.i_walk.lister_late &&
-        u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_0.i_walk.lister.same[0]) begin
-      late_lister_stamps++;
-    end
-  end
-
-  // Choose the next candidate in phase B, after the case step of that falling edge, because the
-  // departure forms sums with it a cycle before the candidate stands
-  always @(negedge clk) begin
-    if (rst_n && phase_b) begin
-      #1;
-      prepare_candidate();
     end
   end
 
@@ -944,18 +911,15 @@ module tb_departure
   endtask
 
   task automatic start_case(string name);
-    case_name                = name;
-    lister_half_inserts      = 0;
-    late_lister_half_inserts = 0;
-    late_lister_stamps       = 0;
-    case_errors              = 0;
-    case_removals            = 0;
-    case_pushouts            = 0;
-    window_removals          = 0;
-    measure_rate             = 1'b0;
-    allow_half               = 1'b0;
-    first_removal_slot       = 0;
-    last_removal_slot        = 0;
+    case_name          = name;
+    case_errors        = 0;
+    case_removals      = 0;
+    case_pushouts      = 0;
+    window_removals    = 0;
+    measure_rate       = 1'b0;
+    allow_half         = 1'b0;
+    first_removal_slot = 0;
+    last_removal_slot  = 0;
     $display("case %s: start", name);
     reset_unit();
   endtask
