@@ -87,6 +87,10 @@ The constants below are fixed for every build.
      - 2
      - slots from the admission that makes a flow backlogged to the first
        slot in which the flow can be a class head
+   * - ``WEIGHT_LATENCY``
+     - 2
+     - slots from the slot in which a weight write takes effect to the first
+       slot whose stamps use the new inverse weight
 
 Ports
 -----
@@ -342,9 +346,9 @@ is buffered from its admission until its removal.
 
 The due time of a packet is the cycle counter in the cycle of its enqueue
 transfer plus the delay bound of its class in force in that cycle, modulo
-2^32. The flow-table entry that checks a descriptor, gives its class and
-gives the inverse weight of its product ``L * w`` is the entry in force for
-its transfer cycle (see Flow-table writes).
+2^32. The flow-table entry that checks a descriptor and gives its class is
+the entry in force for its transfer cycle (see Flow-table writes). The
+inverse weight of its stamps is taken later, when each stamp is computed.
 
 Flow-table writes
 ~~~~~~~~~~~~~~~~~
@@ -358,18 +362,35 @@ completes in cycle ``w = S(j) + 1`` takes effect between slots j - 1 and j:
   earlier has not yet left the input queue by step 2 of slot j - 1. A
   descriptor leaves the input queue when it is admitted or discarded as
   invalid.
-* An accepted write is in force for every descriptor transferred in cycle
-  ``S(j) - 1`` or later. A descriptor transferred in cycle ``S(j) - 2`` or
-  earlier keeps the entry in force for its own transfer cycle, so it can be
-  admitted with the old inverse weight, or discarded as ``DISABLED_FLOW`` after
-  its flow was enabled. Its class is never changed under it, because such a
-  write is refused.
+* An accepted write is in force for the checks and the class of every
+  descriptor transferred in cycle ``S(j) - 1`` or later. A descriptor
+  transferred in cycle ``S(j) - 2`` or earlier keeps the enable bit and class
+  in force for its own transfer cycle, so it can be discarded as
+  ``DISABLED_FLOW`` after its flow was enabled. Its class is never changed
+  under it, because such a write is refused.
 * The entry in force for a transfer in cycle t is therefore the one left by
   the accepted writes that complete in cycle ``t + 2`` or earlier.
 
-The product of a packet is fixed when its descriptor is checked. A weight
-write changes the stamps of packets transferred after it takes effect, and
-never the products of packets that are buffered or waiting.
+The inverse weight follows its own rule. A stamp is computed in the slot that
+removes the flow's head (a restamp) or in the slot that makes the flow
+backlogged, and it uses the inverse weight in force for stamps of that slot.
+An accepted write that takes effect between slots j - 1 and j is in force for
+stamps from slot ``j + WEIGHT_LATENCY`` on. Every stamp of the flow computed
+in slot ``j + WEIGHT_LATENCY`` or later uses the new inverse weight, and every
+stamp computed in an earlier slot uses the weight that was in force before.
+The inverse weight for stamps of slot m is therefore the one left by the
+accepted writes that complete in cycle ``S(m - WEIGHT_LATENCY) + 1`` or
+earlier. This holds for every packet of the flow, whether it was buffered,
+next in line behind the head or still waiting in the input queue when the
+write took effect.
+
+A finish time that has been computed is never changed. The head packet of a
+flow keeps its finish time, and the new weight first shows in the stamp of
+the packet behind it. For example, let the head of a flow have finish time F
+and its next packet length L, and let the write change w to w' between slots
+j - 1 and j. If the head is removed in slot j + 1, the next packet is stamped
+``F + L * w``. If it is removed in slot j + 2 or later, the next packet is
+stamped ``F + L * w'``.
 
 Scheduling
 ----------
@@ -410,9 +431,8 @@ finish time F:
 
 A flow-table write that enables a disabled flow or changes the class of a
 flow clears its ``Pv``. A write that leaves an enabled flow enabled in its
-class keeps ``Pv``. The product ``L * w`` of a packet uses the inverse
-weight of the flow-table entry in force for its transfer cycle (see
-Flow-table writes).
+class keeps ``Pv``. In both formulas w is the inverse weight in force for
+stamps of the slot that computes the stamp (see Flow-table writes).
 
 Visible flows
 ~~~~~~~~~~~~~
@@ -737,10 +757,13 @@ Requests that meet
      - Free. Either the old or the new value is used.
    * - Flow-table write and an enqueue transfer of the flow
      - Exact, as Flow-table writes gives. A transfer in cycle ``w - 2`` or
-       later, where the write completes in cycle w, uses the new entry.
+       later, where the write completes in cycle w, is checked and classed
+       with the new entry.
    * - Weight write to a flow that has packets buffered or waiting
-     - Buffered and waiting packets keep the products computed with the old
-       weight. Packets transferred from cycle ``w - 2`` on use the new weight.
+     - Exact. Stamps computed from slot ``j + WEIGHT_LATENCY`` on use the new
+       weight, for buffered, waiting and later packets alike, where the write
+       completes in cycle ``S(j) + 1``. Finish times computed earlier are
+       kept.
    * - Class change or disable of a flow that has a descriptor in the input
        queue
      - Refused with ``o_pslverr``, as for a flow that holds packets.
