@@ -25,6 +25,7 @@ sqm_head_window.sv
 sqm_walker.sv
 sqm_departure_tx.sv
 sqm_departure_fetch.sv
+sqm_departure_refresh.sv
 sqm_departure_apply.sv
 sqm_departure_heads.sv
 sqm_departure.sv

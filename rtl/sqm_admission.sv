@@ -26,6 +26,10 @@ module sqm_admission
     output logic      [ FLOW_IDX_W-1:0] o_lookup_flow,
     input  flow_cfg_t                   i_lookup_cfg,
     output adm_cand_t                   o_cand,
+    output product_t                    o_cand_product,
+    input  logic                        i_weight_valid,
+    input  flow_id_t                    i_weight_flow,
+    input  weight_t                     i_weight,
     input  logic      [NUM_CLASSES-1:0] i_head_visible,
     input  cells_t                      i_head_cells       [NUM_CLASSES],
     input  logic                        i_tx_credit,
@@ -96,14 +100,15 @@ module sqm_admission
   adm_cand_t                   checked;
   adm_cand_t                   checked_r;
   logic                        checked_valid_r;
-  // The product field of dated_r is filled from the multiplier instead.
-  /* verilator lint_off UNUSEDSIGNAL */
   adm_cand_t                   dated_r;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        dated_valid_r;
   logic      [    BOUND_W-1:0] bound;
-  logic                        product_valid;
-  product_t                    product;
-  adm_cand_t                   resolved;
+
+  // Weight write, applied one slot after it arrives
+  logic                        patch_r;
+  flow_id_t                    patch_flow_r;
+  weight_t                     patch_weight_r;
+  logic                        patch;
 
   logic                        queue_pop;
   logic                        queue_empty;
@@ -111,10 +116,12 @@ module sqm_admission
   logic      [    COUNT_W-1:0] queue_count;
 
   adm_cand_t                   cand_r;
+  weight_t                     head_weight;
 
-  // Flow IDs of the queued descriptors
+  // Flow IDs and weights of the queued descriptors
   logic      [   IN_DEPTH-1:0] queued_valid_r;
   flow_id_t                    queued_flow_r      [IN_DEPTH];
+  weight_t                     queued_weight_r    [IN_DEPTH];
   logic      [    ENTRY_W-1:0] queued_push_r;
   logic      [    ENTRY_W-1:0] queued_pop_r;
   flow_id_t                    access_flow;
@@ -206,16 +213,24 @@ module sqm_admission
     end
   end
 
-  // Multiply length by weight while the checks are made
-  sqm_multiplier u_multiplier (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (lookup_valid_r),
-      .i_length (lookup_r.length),
-      .i_weight (i_lookup_cfg.weight),
-      .o_valid  (product_valid),
-      .o_product(product)
-  );
+  // Hold a weight write for one slot. Candidates of the next slot are multiplied in this
+  // phase B with the old weight, because their stamps still use it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      patch_r <= 1'b0;
+    end else if (phase_a) begin
+      patch_r <= i_weight_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (phase_a && i_weight_valid) begin
+      patch_flow_r   <= i_weight_flow;
+      patch_weight_r <= i_weight;
+    end
+  end
+
+  assign patch = phase_a && patch_r;
 
   // Check the descriptor in the order of the reasons
   always_comb begin
@@ -227,6 +242,7 @@ module sqm_admission
     checked.due      = lookup_r.stamp;
     checked.cells    = length_cells(lookup_r.length);
     checked.class_id = lookup_known_r ? i_lookup_cfg.class_id : '0;
+    checked.weight   = i_lookup_cfg.weight;
     checked.invalid  = 1'b1;
     if (!lookup_known_r) begin
       checked.reason = REASON_UNKNOWN_FLOW;
@@ -250,6 +266,8 @@ module sqm_admission
   always_ff @(posedge i_clk) begin
     if (lookup_valid_r) begin
       checked_r <= checked;
+    end else if (patch && (checked_r.flow == patch_flow_r)) begin
+      checked_r.weight <= patch_weight_r;
     end
   end
 
@@ -264,24 +282,34 @@ module sqm_admission
   end
 
   always_ff @(posedge i_clk) begin
-    if (checked_valid_r) begin
-      dated_r     <= checked_r;
-      dated_r.due <= checked_r.due + DUE_W'(bound);
+    if (!i_rst_n) begin
+      dated_valid_r <= 1'b0;
+    end else begin
+      dated_valid_r <= checked_valid_r;
     end
   end
 
-  // Product is the last field of the candidate
-  assign resolved = {dated_r[CAND_W-1:PRODUCT_W], product};
+  always_ff @(posedge i_clk) begin
+    if (checked_valid_r) begin
+      dated_r     <= checked_r;
+      dated_r.due <= checked_r.due + DUE_W'(bound);
+      if (patch && (checked_r.flow == patch_flow_r)) begin
+        dated_r.weight <= patch_weight_r;
+      end
+    end else if (patch && (dated_r.flow == patch_flow_r)) begin
+      dated_r.weight <= patch_weight_r;
+    end
+  end
 
-  // Resolved descriptors in arrival order
+  // Dated descriptors in arrival order
   sqm_fifo #(
       .WIDTH(CAND_W),
       .DEPTH(IN_DEPTH)
   ) u_queue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_push     (product_valid),
-      .i_push_data(resolved),
+      .i_push     (dated_valid_r),
+      .i_push_data(dated_r),
       .i_pop      (queue_pop),
       .o_pop_data (queue_head),
       .o_empty    (queue_empty),
@@ -298,7 +326,7 @@ module sqm_admission
       queued_push_r <= '0;
       queued_pop_r  <= '0;
     end else begin
-      if (product_valid) begin
+      if (dated_valid_r) begin
         queued_push_r <= (queued_push_r == LAST_ENTRY) ? '0 : queued_push_r + 1'b1;
       end
       if (queue_pop) begin
@@ -312,7 +340,7 @@ module sqm_admission
       queued_valid_r <= '0;
     end else begin
       for (int e = 0; e < IN_DEPTH; e++) begin
-        if (product_valid && (queued_push_r == ENTRY_W'(e))) begin
+        if (dated_valid_r && (queued_push_r == ENTRY_W'(e))) begin
           queued_valid_r[e] <= 1'b1;
         end else if (queue_pop && (queued_pop_r == ENTRY_W'(e))) begin
           queued_valid_r[e] <= 1'b0;
@@ -321,10 +349,15 @@ module sqm_admission
     end
   end
 
+  // The weight of a queued descriptor is kept here, where a weight write can reach it
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < IN_DEPTH; e++) begin
-      if (product_valid && (queued_push_r == ENTRY_W'(e))) begin
+      if (dated_valid_r && (queued_push_r == ENTRY_W'(e))) begin
         queued_flow_r[e] <= dated_r.flow;
+        queued_weight_r[e] <= (patch && (dated_r.flow == patch_flow_r)) ? patch_weight_r :
+            dated_r.weight;
+      end else if (patch && (queued_flow_r[e] == patch_flow_r)) begin
+        queued_weight_r[e] <= patch_weight_r;
       end
     end
   end
@@ -337,7 +370,7 @@ module sqm_admission
   always_comb begin
     o_access_waiting = (lookup_valid_r && (lookup_r.flow == access_flow)) ||
         (checked_valid_r && (checked_r.flow == access_flow)) ||
-        (product_valid && (dated_r.flow == access_flow));
+        (dated_valid_r && (dated_r.flow == access_flow));
     for (int e = 0; e < IN_DEPTH; e++) begin
       if (queued_valid_r[e] && (queued_flow_r[e] == access_flow)) begin
         o_access_waiting = 1'b1;
@@ -348,16 +381,34 @@ module sqm_admission
   // Present the oldest descriptor for the next phase A
   // The pipeline from transfer to queue takes exactly ENQ_LATENCY cycles up
   // to the first eligible slot, so every queued descriptor is eligible.
-  assign queue_pop = o_take;
+  assign queue_pop   = o_take;
+
+  assign head_weight = queued_weight_r[queued_pop_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cand_r.valid <= 1'b0;
     end else if (phase_b) begin
-      cand_r       <= queue_head;
-      cand_r.valid <= !queue_empty;
+      cand_r        <= queue_head;
+      cand_r.weight <= head_weight;
+      cand_r.valid  <= !queue_empty;
     end
   end
+
+  // Multiply the candidate in phase B and phase A, so that its product is ready for the
+  // phase B that applies it
+  sqm_multiplier u_multiplier (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (phase_b && !queue_empty),
+      .i_length (queue_head.length),
+      .i_weight (head_weight),
+      // The product is read only in the phase B of a valid candidate.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_valid  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_product(o_cand_product)
+  );
 
   assign o_cand = cand_r;
 
@@ -512,19 +563,12 @@ module sqm_admission
   a_queue_room :
   assert property (p_queue_room);
 
-  // Check the multiplier lines up with the checks
-  property p_product_aligned;
-    @(posedge i_clk) disable iff (!i_rst_n) checked_valid_r |=> product_valid;
+  // Check every dated descriptor is queued in phase A
+  property p_push_phase;
+    @(posedge i_clk) disable iff (!i_rst_n) dated_valid_r |-> phase_a;
   endproperty
-  a_product_aligned :
-  assert property (p_product_aligned);
-
-  // Check every product lands in phase A
-  property p_product_phase;
-    @(posedge i_clk) disable iff (!i_rst_n) product_valid |-> phase_a;
-  endproperty
-  a_product_phase :
-  assert property (p_product_phase);
+  a_push_phase :
+  assert property (p_push_phase);
 
   // Check the lookup never finds a second transfer waiting
   property p_single_arrival;

@@ -19,6 +19,7 @@ module sqm_departure
 
     // Admission
     input  adm_cand_t                   i_cand,
+    input  product_t                    i_cand_product,
     input  logic                        i_take,
     input  logic                        i_admit,
     input  logic                        i_invalid_discard,
@@ -94,6 +95,12 @@ module sqm_departure
     output logic        o_wlink_rd_en,
     output desc_id_t    o_wlink_rd_addr,
     input  desc_link_t  i_wlink_rd_data,
+    output logic        o_cfg_rd_en,
+    output flow_id_t    o_cfg_rd_flow,
+    input  flow_cfg_t   i_cfg_rd_data,
+    input  logic        i_weight_valid,
+    input  flow_id_t    i_weight_flow,
+    input  weight_t     i_weight,
     output logic        o_free_pop,
     output logic        o_free_push,
     output desc_id_t    o_free_push_desc,
@@ -238,6 +245,22 @@ module sqm_departure
   position_t     removal_position;
   flow_id_t      removal_flow;
 
+  // Weight writes
+  logic          last_valid;
+  flow_id_t      last_flow;
+  weight_t       last_weight;
+  logic          marked_valid;
+  class_id_t     marked_class;
+  window_entry_t marked;
+  logic          link_product_valid;
+  product_fill_t link_product;
+  logic          refresh_ready;
+  product_fill_t refresh_product;
+  logic          refresh_place_valid;
+  class_id_t     refresh_class;
+  chain_t        refresh_place;
+  logic          append_any;
+
   assign phase_a = i_init_done && !i_slot_phase;
   assign phase_b = i_init_done && i_slot_phase;
   // Head windows, their refill and the removal decision
@@ -257,6 +280,7 @@ module sqm_departure
       .i_zone_after          (i_vt_zone_after),
       .i_zone_flip           (i_vt_zone_flip),
       .i_cand                (i_cand),
+      .i_cand_product        (i_cand_product),
       .i_tx_credit           (tx_credit),
       .i_discard_due         (i_discard_due),
       .i_victim_class        (i_victim_class),
@@ -321,7 +345,26 @@ module sqm_departure
       .i_link_rd_data        (i_link_rd_data),
       .o_wlink_rd_en         (o_wlink_rd_en),
       .o_wlink_rd_addr       (o_wlink_rd_addr),
-      .i_wlink_rd_data       (i_wlink_rd_data)
+      .i_wlink_rd_data       (i_wlink_rd_data),
+      .o_cfg_rd_en           (o_cfg_rd_en),
+      .o_cfg_rd_flow         (o_cfg_rd_flow),
+      .i_cfg_rd_data         (i_cfg_rd_data),
+      .i_last_valid          (last_valid),
+      .i_last_flow           (last_flow),
+      .i_last_weight         (last_weight),
+      .i_weight_valid        (i_weight_valid),
+      .i_weight_flow         (i_weight_flow),
+      .i_weight              (i_weight),
+      .o_marked_valid        (marked_valid),
+      .o_marked_class        (marked_class),
+      .o_marked              (marked),
+      .i_link_product_valid  (link_product_valid),
+      .i_link_product        (link_product),
+      .i_weight_product_valid(refresh_ready),
+      .i_weight_product      (refresh_product),
+      .i_weight_place_valid  (refresh_place_valid),
+      .i_weight_class        (refresh_class),
+      .i_weight_place        (refresh_place)
   );
 
   assign o_tx_credit    = tx_credit;
@@ -385,6 +428,13 @@ module sqm_departure
       .i_threshold           (threshold_r),
       .i_removal_class       (removal_class_r),
       .i_cand                (cand_r),
+      .i_cand_product        (i_cand_product),
+      .i_last_valid          (last_valid),
+      .i_last_flow           (last_flow),
+      .i_last_weight         (last_weight),
+      .i_weight_valid        (i_weight_valid),
+      .i_weight_flow         (i_weight_flow),
+      .i_weight              (i_weight),
       .i_head                (head),
       .i_head_valid          (head_valid),
       .i_chain_finish        (chain_finish),
@@ -444,6 +494,8 @@ module sqm_departure
       .o_pending_valid       (pending_valid),
       .o_pending_class       (pending_class),
       .o_pending_flow        (pending_flow),
+      .o_product_valid       (link_product_valid),
+      .o_product             (link_product),
       .o_removed_valid       (o_removed_valid),
       .o_removed_class       (o_removed_class),
       .o_removed_cells       (o_removed_cells),
@@ -454,6 +506,49 @@ module sqm_departure
       .o_events              (o_events),
       .o_tx_entry_valid      (tx_entry_valid),
       .o_tx_entry            (tx_entry)
+  );
+
+  // Refresh the products of a flow whose weight is written
+  always_comb begin
+    append_any = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      append_any = append_any || append_valid[c];
+    end
+  end
+
+  sqm_departure_refresh #(
+      .NUM_CLASSES     (NUM_CLASSES),
+      .BUCKETS_PER_ZONE(BUCKETS_PER_ZONE)
+  ) u_refresh (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_phase_a       (phase_a),
+      .i_phase_b       (phase_b),
+      .i_bucket_shift  (i_bucket_shift),
+      .i_weight_valid  (i_weight_valid),
+      .i_weight_flow   (i_weight_flow),
+      .i_weight        (i_weight),
+      .o_last_valid    (last_valid),
+      .o_last_flow     (last_flow),
+      .o_last_weight   (last_weight),
+      .i_marked_valid  (marked_valid),
+      .i_marked_class  (marked_class),
+      .i_marked        (marked),
+      .i_cand          (i_cand),
+      .i_restamp_insert(restamp_insert),
+      .i_restamp_entry (restamp_entry),
+      .i_stamp_insert  (stamp_insert),
+      .i_removed       (removed),
+      .i_removal_flow  (removal_flow),
+      .i_append_valid  (append_any),
+      .i_append        (append),
+      .i_admit         (admit_r),
+      .i_alloc_desc    (alloc_desc),
+      .o_place_valid   (refresh_place_valid),
+      .o_place_class   (refresh_class),
+      .o_place         (refresh_place),
+      .o_product_valid (refresh_ready),
+      .o_product       (refresh_product)
   );
 
   // Bucket tables of the inserts and walker reads

@@ -23,6 +23,15 @@ module sqm_departure_apply
     /* verilator lint_off UNUSEDSIGNAL */
     input adm_cand_t i_cand,
     /* verilator lint_on UNUSEDSIGNAL */
+    input product_t  i_cand_product,
+
+    // Latest weight write, and the write of this cycle
+    input logic     i_last_valid,
+    input flow_id_t i_last_flow,
+    input weight_t  i_last_weight,
+    input logic     i_weight_valid,
+    input flow_id_t i_weight_flow,
+    input weight_t  i_weight,
 
     // Heads and finish times formed ahead
     // Only some fields of the held heads are used here.
@@ -93,6 +102,8 @@ module sqm_departure_apply
     output logic                              o_pending_valid,
     output class_id_t                         o_pending_class,
     output flow_id_t                          o_pending_flow,
+    output logic                              o_product_valid,
+    output product_fill_t                     o_product,
 
     // Removal, discards and counters
     output logic         o_removed_valid,
@@ -116,6 +127,8 @@ module sqm_departure_apply
     handle_t        handle;
     length_t        length;
     due_t           due;
+    weight_t        weight;
+    logic           marked;
   } pending_t;
 
   typedef logic [CLASS_COUNT_W-1:0] class_count_t;
@@ -136,8 +149,8 @@ module sqm_departure_apply
   logic          class_empty;
   class_count_t  removal_count;
   class_count_t  removal_count_r;
-  class_count_t  class_count_r     [NUM_CLASSES];
-  class_count_t  class_count_nxt   [NUM_CLASSES];
+  class_count_t  class_count_r      [NUM_CLASSES];
+  class_count_t  class_count_nxt    [NUM_CLASSES];
   logic          reuse;
   pending_t      pending_r;
   desc_id_t      alloc_desc;
@@ -146,6 +159,14 @@ module sqm_departure_apply
   flow_state_t   idle_state_r;
   logic          invalidate_r;
   desc_id_t      invalidate_desc_r;
+  logic          after_read;
+  logic          product_step_r;
+  logic          product_out_r;
+  flow_id_t      product_flow_r;
+  flow_id_t      product_out_flow_r;
+  desc_id_t      product_desc_r;
+  desc_id_t      product_out_desc_r;
+  product_t      after_product;
 
   // Merge the removal of step 1 into the state of the admitted flow
   always_comb begin
@@ -174,7 +195,7 @@ module sqm_departure_apply
   assign o_vt_stamp_prev_finish = flow_state.prev_finish;
   assign o_vt_stamp_prev_epoch = flow_state.prev_epoch;
   assign o_vt_stamp_prev_valid = flow_state.prev_valid;
-  assign o_vt_stamp_product = i_cand.product;
+  assign o_vt_stamp_product = i_cand_product;
   assign o_vt_removed_class = i_removal_class;
 
   assign removed = i_phase_b && (i_depart || i_pushout) && victim_valid;
@@ -230,7 +251,7 @@ module sqm_departure_apply
   always_comb begin
     o_link_wr_en   = i_phase_b && appended;
     o_link_wr_addr = flow_state.tail;
-    o_link_wr_data = '{valid: 1'b1, next: alloc_desc, product: i_cand.product};
+    o_link_wr_data = '{valid: 1'b1, next: alloc_desc, length: i_cand.length};
     if (i_phase_a && invalidate_r) begin
       o_link_wr_en   = 1'b1;
       o_link_wr_addr = invalidate_desc_r;
@@ -285,10 +306,12 @@ module sqm_departure_apply
         next_position = i_chain_position[c];
       end
     end
-    o_restamp_entry       = '0;
-    o_restamp_entry.flow  = victim.flow;
-    o_restamp_entry.ready = 1'b1;
-    o_restamp_entry.late  = i_pushout;
+    o_restamp_entry        = '0;
+    o_restamp_entry.flow   = victim.flow;
+    o_restamp_entry.ready  = 1'b1;
+    o_restamp_entry.late   = i_pushout;
+    o_restamp_entry.weight = victim.weight;
+    o_restamp_entry.marked = victim.marked;
     if (victim.next_valid) begin
       o_restamp_entry.position      = victim.next_position;
       o_restamp_entry.finish        = victim.next_finish;
@@ -298,15 +321,14 @@ module sqm_departure_apply
       o_restamp_entry.due           = i_desc_rd_data.due;
       o_restamp_entry.next_valid    = victim.after_valid || append_merged;
       o_restamp_entry.next_desc     = victim.after_valid ? victim.after_desc : alloc_desc;
-      o_restamp_entry.next_product  = victim.after_valid ? victim.after_product : i_cand.product;
-      o_restamp_entry.next_finished = 1'b1;
+      o_restamp_entry.next_length   = victim.after_valid ? victim.after_length : i_cand.length;
       o_restamp_entry.next_finish   = next_finish;
       o_restamp_entry.next_placed   = 1'b1;
       o_restamp_entry.next_position = next_position;
       if (victim.after_valid) begin
-        o_restamp_entry.after_valid   = i_link_rd_data.valid;
-        o_restamp_entry.after_desc    = i_link_rd_data.next;
-        o_restamp_entry.after_product = i_link_rd_data.product;
+        o_restamp_entry.after_valid  = i_link_rd_data.valid;
+        o_restamp_entry.after_desc   = i_link_rd_data.next;
+        o_restamp_entry.after_length = i_link_rd_data.length;
       end
     end else begin
       // The pushed-out head leaves the packet appended in this slot, whose bucket is found
@@ -341,14 +363,23 @@ module sqm_departure_apply
     end
   end
 
+  // The entry takes the latest weight of its flow, which the candidate may not have yet
   always_ff @(posedge i_clk) begin
     if (i_phase_b) begin
       pending_r.class_id <= i_cand.class_id;
-      pending_r.flow     <= i_cand.flow;
-      pending_r.desc     <= alloc_desc;
-      pending_r.handle   <= i_cand.handle;
-      pending_r.length   <= i_cand.length;
-      pending_r.due      <= i_cand.due;
+      pending_r.flow <= i_cand.flow;
+      pending_r.desc <= alloc_desc;
+      pending_r.handle <= i_cand.handle;
+      pending_r.length <= i_cand.length;
+      pending_r.due <= i_cand.due;
+      pending_r.weight   <= (i_last_valid && (i_last_flow == i_cand.flow)) ? i_last_weight :
+          i_cand.weight;
+      pending_r.marked <= 1'b0;
+    end else if (i_weight_valid) begin
+      pending_r.marked <= (pending_r.flow == i_weight_flow);
+      if (pending_r.flow == i_weight_flow) begin
+        pending_r.weight <= i_weight;
+      end
     end
   end
 
@@ -363,7 +394,54 @@ module sqm_departure_apply
     o_stamp_entry.handle    = pending_r.handle;
     o_stamp_entry.length    = pending_r.length;
     o_stamp_entry.due       = pending_r.due;
+    o_stamp_entry.weight    = pending_r.weight;
+    o_stamp_entry.marked    = pending_r.marked;
   end
+
+  // Multiply the packet read behind the restamped head's next one, over this phase B and the
+  // next phase A, and hand its product to the entry in the phase B after
+  assign after_read = removed && victim.next_valid && victim.after_valid && i_link_rd_data.valid;
+
+  sqm_multiplier u_multiplier (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (after_read),
+      .i_length (i_link_rd_data.length),
+      .i_weight (victim.weight),
+      // The tags below follow the product.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_valid  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_product(after_product)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      product_step_r <= 1'b0;
+      product_out_r  <= 1'b0;
+    end else begin
+      product_step_r <= after_read;
+      product_out_r  <= product_step_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (after_read) begin
+      product_flow_r <= victim.flow;
+      product_desc_r <= i_link_rd_data.next;
+    end
+    if (product_step_r) begin
+      product_out_flow_r <= product_flow_r;
+      product_out_desc_r <= product_desc_r;
+    end
+  end
+
+  assign o_product_valid = i_phase_b && product_out_r;
+  assign o_product = '{
+          flow : product_out_flow_r,
+          after_desc: product_out_desc_r,
+          product: after_product
+      };
 
   assign o_stamp_insert = '{
           valid: i_phase_b && pending_r.valid,
@@ -389,7 +467,12 @@ module sqm_departure_apply
 
   // Apply the slot to the windows
   always_comb begin
-    o_append = '{flow : i_cand.flow, desc: alloc_desc, product: i_cand.product};
+    o_append = '{
+        flow : i_cand.flow,
+        desc: alloc_desc,
+        length: i_cand.length,
+        product: i_cand_product
+    };
     for (int c = 0; c < NUM_CLASSES; c++) begin
       o_remove[c] = removed && (i_removal_class == class_id_t'(c));
       o_restart[c] = i_phase_b && (o_vt_step1_valid || o_vt_step3_valid) && class_empty &&

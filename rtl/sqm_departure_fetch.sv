@@ -71,11 +71,26 @@ module sqm_departure_fetch
     output desc_id_t   o_wlink_rd_addr,
     input  desc_link_t i_wlink_rd_data,
 
+    // Weight of the fetched flow, and the latest weight write
+    output logic      o_cfg_rd_en,
+    output flow_id_t  o_cfg_rd_flow,
+    // Only the weight of the configuration is used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  flow_cfg_t i_cfg_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      i_last_valid,
+    input  flow_id_t  i_last_flow,
+    input  weight_t   i_last_weight,
+    input  logic      i_weight_valid,
+    input  flow_id_t  i_weight_flow,
+    input  weight_t   i_weight,
+
     // Candidate appended to a held flow
-    // Only the flow, class and product are used here.
+    // Only the flow and class are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input adm_cand_t i_cand,
     /* verilator lint_on UNUSEDSIGNAL */
+    input product_t  i_cand_product,
     input logic      i_append_hit    [NUM_CLASSES],
     input finish_t   i_append_base   [NUM_CLASSES],
     input logic      i_append_done,
@@ -85,14 +100,14 @@ module sqm_departure_fetch
     input desc_id_t  i_append_desc,
 
     // Updates of held entries
-    output logic         o_fill_valid      [NUM_CLASSES],
-    output fill_t        o_fill,
-    output logic         o_after_fill_valid[NUM_CLASSES],
-    output after_fill_t  o_after_fill,
-    output logic         o_finish_valid    [NUM_CLASSES],
-    output next_finish_t o_finish,
-    output logic         o_place_valid     [NUM_CLASSES][2],
-    output chain_t       o_place           [          2]
+    output logic          o_fill_valid      [NUM_CLASSES],
+    output fill_t         o_fill,
+    output logic          o_after_fill_valid[NUM_CLASSES],
+    output after_fill_t   o_after_fill,
+    output logic          o_place_valid     [NUM_CLASSES][2],
+    output chain_t        o_place           [          2],
+    output logic          o_product_valid,
+    output product_fill_t o_product
 );
 
   // Next packet on its way to a held entry
@@ -102,13 +117,6 @@ module sqm_departure_fetch
     flow_id_t flow;
     desc_id_t       next_desc;
   } next_tag_t;
-
-  // Next packet with the addends of its finish time
-  typedef struct packed {
-    next_tag_t tag;
-    finish_t   base;
-    product_t  addend;
-  } next_step_t;
 
   // Next packet with its finish time
   typedef struct packed {
@@ -142,11 +150,26 @@ module sqm_departure_fetch
   fetch_slot_t  fill_r;
   /* verilator lint_on UNUSEDSIGNAL */
   finish_t      fill_finish_r;
+  weight_t      fill_weight_r;
+  weight_t      after_weight_r;
   logic         after_read;
   next_tag_t    after_tag_r;
-  next_step_t   walker_step_r;
-  next_sum_t    walker_sum_r;
+  logic         after_found;
+  next_tag_t    next_step_r;
+  next_tag_t    next_tag_r;
+  finish_t      next_base_r;
+  finish_t      next_base_step_r;
   finish_t      walker_sum;
+  logic         product_step_r;
+  logic         product_out_r;
+  flow_id_t     product_flow_r;
+  flow_id_t     product_out_flow_r;
+  desc_id_t     product_desc_r;
+  desc_id_t     product_out_desc_r;
+  logic         multiply;
+  length_t      multiply_length;
+  weight_t      multiply_weight;
+  product_t     walker_product;
   logic         append_hit;
   logic         append_pending;
   finish_t      append_base;
@@ -275,13 +298,25 @@ module sqm_departure_fetch
     end
   end
 
+  // Read the weight of the fetched flow with its timing queue entry. A read in the cycle of a
+  // weight write returns the old weight, so the latest write is checked here as well.
+  assign o_cfg_rd_en   = fetch_any;
+  assign o_cfg_rd_flow = fetch_flow;
+
   always_ff @(posedge i_clk) begin
     if (i_phase_b) begin
       fill_finish_r <= i_tq_rd_data.finish;
+      fill_weight_r <= (i_last_valid && (i_last_flow == fetch_r.flow)) ? i_last_weight :
+          i_cfg_rd_data.weight;
     end
   end
 
-  assign o_fill = '{flow : fill_r.flow, head: i_desc_rd_data, next: i_link_rd_data};
+  assign o_fill = '{
+          flow : fill_r.flow,
+          weight: fill_weight_r,
+          head: i_desc_rd_data,
+          next: i_link_rd_data
+      };
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -307,39 +342,90 @@ module sqm_departure_fetch
     end
   end
 
+  // Carry the fill's weight to the packet after the next one, taking a write of this cycle
+  always_ff @(posedge i_clk) begin
+    if (i_phase_a) begin
+      after_weight_r <= (i_weight_valid && (i_weight_flow == fill_r.flow)) ? i_weight :
+          fill_weight_r;
+    end
+  end
+
   assign o_after_fill = '{
           flow : after_tag_r.flow,
           next_desc: after_tag_r.next_desc,
           after: i_wlink_rd_data
       };
 
-  // Form the next finish time of a fetched entry: add in phase B, bucket in phase A
+  // Multiply the next packet of a fetched entry in phase A and the packet after it in
+  // phase B, both with the weight of the fill
+  assign after_found = i_phase_b && after_tag_r.valid && i_wlink_rd_data.valid;
+  assign multiply = after_read || after_found;
+  assign multiply_length = i_phase_a ? i_link_rd_data.length : i_wlink_rd_data.length;
+  assign multiply_weight = i_phase_a ? fill_weight_r : after_weight_r;
+
+  sqm_multiplier u_multiplier (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (multiply),
+      .i_length (multiply_length),
+      .i_weight (multiply_weight),
+      // The tags below follow the products.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_valid  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_product(walker_product)
+  );
+
+  // Form the next finish time and its bucket in the phase A after the product
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walker_step_r.tag <= '0;
-      walker_sum_r.tag  <= '0;
+      next_step_r <= '0;
+      next_tag_r  <= '0;
     end else begin
-      walker_step_r.tag <= '{
+      next_step_r <= '{
           valid: after_read,
           class_id: fill_r.class_id,
           flow : fill_r.flow,
           next_desc: i_link_rd_data.next
       };
-      walker_sum_r.tag <= walker_step_r.tag;
+      next_tag_r <= next_step_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    walker_step_r.base   <= fill_finish_r;
-    walker_step_r.addend <= i_link_rd_data.product;
-    walker_sum_r.finish  <= walker_sum;
+    next_base_step_r <= fill_finish_r;
+    next_base_r      <= next_base_step_r;
   end
 
-  assign walker_sum = walker_step_r.base + FIN_W'(walker_step_r.addend);
-  assign o_finish = '{
-          flow : walker_step_r.tag.flow,
-          next_desc: walker_step_r.tag.next_desc,
-          finish: walker_sum
+  assign walker_sum = next_base_r + FIN_W'(walker_product);
+
+  // Hand the product of the packet after the next one over in the phase B after it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      product_step_r <= 1'b0;
+      product_out_r  <= 1'b0;
+    end else begin
+      product_step_r <= after_found;
+      product_out_r  <= product_step_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (after_found) begin
+      product_flow_r <= after_tag_r.flow;
+      product_desc_r <= i_wlink_rd_data.next;
+    end
+    if (product_step_r) begin
+      product_out_flow_r <= product_flow_r;
+      product_out_desc_r <= product_desc_r;
+    end
+  end
+
+  assign o_product_valid = i_phase_b && product_out_r;
+  assign o_product = '{
+          flow : product_out_flow_r,
+          after_desc: product_out_desc_r,
+          product: walker_product
       };
 
   // Form the next finish time of an append to a held head: add in phase B, bucket in phase A.
@@ -383,7 +469,7 @@ module sqm_departure_fetch
     end
     if (i_phase_b) begin
       append_sum_r.finish <= (append_step_r.pending ? i_pending_finish : append_step_r.base) +
-          FIN_W'(i_cand.product);
+          FIN_W'(i_cand_product);
     end
   end
 
@@ -394,7 +480,7 @@ module sqm_departure_fetch
     walker_shift = '0;
     append_shift = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (walker_sum_r.tag.class_id == class_id_t'(c)) begin
+      if (next_tag_r.class_id == class_id_t'(c)) begin
         walker_shift = i_bucket_shift[c];
       end
       if (append_sum_r.tag.class_id == class_id_t'(c)) begin
@@ -402,10 +488,10 @@ module sqm_departure_fetch
       end
     end
     o_place[0] = '{
-        flow : walker_sum_r.tag.flow,
-        next_desc: walker_sum_r.tag.next_desc,
-        finish: walker_sum_r.finish,
-        position: position_of(walker_sum_r.finish, walker_shift, BUCKET_W)
+        flow : next_tag_r.flow,
+        next_desc: next_tag_r.next_desc,
+        finish: walker_sum,
+        position: position_of(walker_sum, walker_shift, BUCKET_W)
     };
     o_place[1] = '{
         flow : append_sum_r.tag.flow,
@@ -415,8 +501,8 @@ module sqm_departure_fetch
     };
     for (int c = 0; c < NUM_CLASSES; c++) begin
       o_after_fill_valid[c] = after_tag_r.valid && (after_tag_r.class_id == class_id_t'(c));
-      o_finish_valid[c] = walker_step_r.tag.valid && (walker_step_r.tag.class_id == class_id_t'(c));
-      o_place_valid[c][0] = walker_sum_r.tag.valid && (walker_sum_r.tag.class_id == class_id_t'(c));
+      o_place_valid[c][0] = i_phase_a && next_tag_r.valid &&
+          (next_tag_r.class_id == class_id_t'(c));
       o_place_valid[c][1] = i_phase_a && append_sum_r.tag.valid &&
           (append_sum_r.tag.class_id == class_id_t'(c));
     end

@@ -23,6 +23,7 @@ module sqm_departure_heads
 
     // Admission and the removal decision
     input  adm_cand_t                       i_cand,
+    input  product_t                        i_cand_product,
     input  logic                            i_tx_credit,
     input  logic                            i_discard_due,
     input  class_id_t                       i_victim_class,
@@ -97,7 +98,28 @@ module sqm_departure_heads
     input  desc_link_t i_link_rd_data,
     output logic       o_wlink_rd_en,
     output desc_id_t   o_wlink_rd_addr,
-    input  desc_link_t i_wlink_rd_data
+    input  desc_link_t i_wlink_rd_data,
+    output logic       o_cfg_rd_en,
+    output flow_id_t   o_cfg_rd_flow,
+    input  flow_cfg_t  i_cfg_rd_data,
+
+    // Weight writes and the refresh of the products they reach
+    input  logic          i_last_valid,
+    input  flow_id_t      i_last_flow,
+    input  weight_t       i_last_weight,
+    input  logic          i_weight_valid,
+    input  flow_id_t      i_weight_flow,
+    input  weight_t       i_weight,
+    output logic          o_marked_valid,
+    output class_id_t     o_marked_class,
+    output window_entry_t o_marked,
+    input  logic          i_link_product_valid,
+    input  product_fill_t i_link_product,
+    input  logic          i_weight_product_valid,
+    input  product_fill_t i_weight_product,
+    input  logic          i_weight_place_valid,
+    input  class_id_t     i_weight_class,
+    input  chain_t        i_weight_place
 );
 
   localparam int unsigned WINDOW_COUNT_W = $clog2(HEAD_WINDOW_DEPTH + 1);
@@ -119,10 +141,16 @@ module sqm_departure_heads
   fill_t                              walker_fill;
   logic                               after_fill_valid   [NUM_CLASSES];
   after_fill_t                        after_fill;
-  logic                               finish_valid       [NUM_CLASSES];
-  next_finish_t                       finish_write;
-  logic                               place_valid        [NUM_CLASSES] [2];
-  chain_t                             place_write        [          2];
+  logic                               fetch_placed       [NUM_CLASSES] [2];
+  chain_t                             fetch_place        [          2];
+  logic                               place_valid        [NUM_CLASSES] [3];
+  chain_t                             place_write        [          3];
+  logic                               after_valid;
+  product_fill_t                      after_product;
+  logic                               product_valid      [          3];
+  product_fill_t                      product_write      [          3];
+  logic                               marked_valid       [NUM_CLASSES];
+  window_entry_t                      marked             [NUM_CLASSES];
   logic                               append_hit         [NUM_CLASSES];
   finish_t                            append_base        [NUM_CLASSES];
   logic                               insert_valid       [NUM_CLASSES] [2];
@@ -178,13 +206,18 @@ module sqm_departure_heads
         .i_fill            (walker_fill),
         .i_after_fill_valid(after_fill_valid[c]),
         .i_after_fill      (after_fill),
-        .i_finish_valid    (finish_valid[c]),
-        .i_finish          (finish_write),
         .i_place_valid     (place_valid[c]),
         .i_place           (place_write),
+        .i_product_valid   (product_valid),
+        .i_product         (product_write),
+        .i_weight_valid    (i_weight_valid),
+        .i_weight_flow     (i_weight_flow),
+        .i_weight          (i_weight),
+        .o_marked_valid    (marked_valid[c]),
+        .o_marked          (marked[c]),
         .i_bucket_shift    (i_bucket_shift[c]),
         .i_cand_flow       (i_cand.flow),
-        .i_cand_product    (i_cand.product),
+        .i_cand_product    (i_cand_product),
         .o_chain_finish    (o_chain_finish[c]),
         .o_chain_position  (o_chain_position[c]),
         .o_append_hit      (append_hit[c]),
@@ -338,7 +371,17 @@ module sqm_departure_heads
       .o_wlink_rd_en        (o_wlink_rd_en),
       .o_wlink_rd_addr      (o_wlink_rd_addr),
       .i_wlink_rd_data      (i_wlink_rd_data),
+      .o_cfg_rd_en          (o_cfg_rd_en),
+      .o_cfg_rd_flow        (o_cfg_rd_flow),
+      .i_cfg_rd_data        (i_cfg_rd_data),
+      .i_last_valid         (i_last_valid),
+      .i_last_flow          (i_last_flow),
+      .i_last_weight        (i_last_weight),
+      .i_weight_valid       (i_weight_valid),
+      .i_weight_flow        (i_weight_flow),
+      .i_weight             (i_weight),
       .i_cand               (i_cand),
+      .i_cand_product       (i_cand_product),
       .i_append_hit         (append_hit),
       .i_append_base        (append_base),
       .i_append_done        (i_append_done),
@@ -350,11 +393,43 @@ module sqm_departure_heads
       .o_fill               (walker_fill),
       .o_after_fill_valid   (after_fill_valid),
       .o_after_fill         (after_fill),
-      .o_finish_valid       (finish_valid),
-      .o_finish             (finish_write),
-      .o_place_valid        (place_valid),
-      .o_place              (place_write)
+      .o_place_valid        (fetch_placed),
+      .o_place              (fetch_place),
+      .o_product_valid      (after_valid),
+      .o_product            (after_product)
   );
+
+  // Route the finish times and products to the entries, the refresh last
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      place_valid[c][0] = fetch_placed[c][0];
+      place_valid[c][1] = fetch_placed[c][1];
+      place_valid[c][2] = i_weight_place_valid && (i_weight_class == class_id_t'(c));
+    end
+    place_write[0]   = fetch_place[0];
+    place_write[1]   = fetch_place[1];
+    place_write[2]   = i_weight_place;
+    product_valid[0] = i_link_product_valid;
+    product_valid[1] = after_valid;
+    product_valid[2] = i_weight_product_valid;
+    product_write[0] = i_link_product;
+    product_write[1] = after_product;
+    product_write[2] = i_weight_product;
+  end
+
+  // Find the entry marked by the last weight write
+  always_comb begin
+    o_marked_valid = 1'b0;
+    o_marked_class = '0;
+    o_marked       = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (marked_valid[c]) begin
+        o_marked_valid = 1'b1;
+        o_marked_class = class_id_t'(c);
+        o_marked       = marked[c];
+      end
+    end
+  end
 
   // Route the inserts to their class
   always_comb begin

@@ -27,11 +27,11 @@ package sqm_departure_pkg;
     due_t    due;
   } desc_t;
 
-  // Descriptor link table word, with the product of the next packet
+  // Descriptor link table word, with the length of the next packet
   typedef struct packed {
     logic     valid;
     desc_id_t next;
-    product_t product;
+    length_t  length;
   } desc_link_t;
 
   // Timing queue entry table word
@@ -59,22 +59,26 @@ package sqm_departure_pkg;
     handle_t        handle;
     length_t        length;
     due_t           due;
+    weight_t        weight;
+    logic           marked;
     logic           next_valid;
     desc_id_t       next_desc;
-    product_t       next_product;
-    logic           next_finished;
+    length_t        next_length;
     finish_t        next_finish;
     logic           next_placed;
     position_t      next_position;
     logic           after_valid;
     desc_id_t       after_desc;
+    length_t        after_length;
+    logic           after_ready;
     product_t       after_product;
     logic           late;
   } window_entry_t;
 
-  // Descriptor data arriving for a fetched entry
+  // Descriptor data and weight arriving for a fetched entry
   typedef struct packed {
     flow_id_t flow;
+    weight_t        weight;
     desc_t          head;
     desc_link_t     next;
   } fill_t;
@@ -86,12 +90,12 @@ package sqm_departure_pkg;
     desc_link_t after;
   } after_fill_t;
 
-  // Finish time of a next packet computed ahead
+  // Product of the packet after the next one, formed after its link was read
   typedef struct packed {
     flow_id_t flow;
-    desc_id_t next_desc;
-    finish_t finish;
-  } next_finish_t;
+    desc_id_t after_desc;
+    product_t product;
+  } product_fill_t;
 
   // Finish time and position of a next packet computed ahead
   typedef struct packed {
@@ -123,6 +127,7 @@ package sqm_departure_pkg;
   typedef struct packed {
     flow_id_t flow;
     desc_id_t desc;
+    length_t length;
     product_t product;
   } append_t;
 

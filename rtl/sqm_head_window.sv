@@ -37,16 +37,23 @@ module sqm_head_window
     input  flow_id_t  i_first_flow,
 
     // Descriptor data and finish times of held entries
-    input logic         i_fill_valid,
-    input fill_t        i_fill,
-    input logic         i_after_fill_valid,
-    input after_fill_t  i_after_fill,
-    input logic         i_finish_valid,
-    input next_finish_t i_finish,
-    input logic         i_place_valid     [2],
-    input chain_t       i_place           [2],
+    input logic          i_fill_valid,
+    input fill_t         i_fill,
+    input logic          i_after_fill_valid,
+    input after_fill_t   i_after_fill,
+    input logic          i_place_valid     [3],
+    input chain_t        i_place           [3],
+    input logic          i_product_valid   [3],
+    input product_fill_t i_product         [3],
 
-    // Next finish time of the head, formed ahead of its removal
+    // New weight of a flow, and the entry that held the flow when it arrived
+    input  logic          i_weight_valid,
+    input  flow_id_t      i_weight_flow,
+    input  weight_t       i_weight,
+    output logic          o_marked_valid,
+    output window_entry_t o_marked,
+
+    // Finish time after the head's next packet, formed in the removal's phase B
     input  shift_t    i_bucket_shift,
     input  flow_id_t  i_cand_flow,
     input  product_t  i_cand_product,
@@ -106,7 +113,7 @@ module sqm_head_window
   logic                        placed_is_last [  DEPTH];
   logic          [COUNT_W-1:0] count;
   finish_t                     chain_sum;
-  finish_t                     chain_finish_r;
+  logic                        chain_ready;
 
   // Fetched entry and inserts as window entries
   always_comb begin
@@ -219,10 +226,13 @@ module sqm_head_window
         .i_fill            (i_fill),
         .i_after_fill_valid(i_after_fill_valid),
         .i_after_fill      (i_after_fill),
-        .i_finish_valid    (i_finish_valid),
-        .i_finish          (i_finish),
         .i_place_valid     (i_place_valid),
         .i_place           (i_place),
+        .i_product_valid   (i_product_valid),
+        .i_product         (i_product),
+        .i_weight_valid    (i_weight_valid),
+        .i_weight_flow     (i_weight_flow),
+        .i_weight          (i_weight),
         .i_late_clear      (i_phase_b),
         .i_late_keep       (i_insert_valid[1] && i_insert[1].late),
         .i_late_flow       (i_insert[1].flow),
@@ -241,7 +251,9 @@ module sqm_head_window
     );
   end
 
-  // Add the next product to the finish time of the head's next packet
+  // Add the product of the packet after the next one to the head's next finish time. The
+  // sum is formed in phase B because a product read with the last removal's link lands only
+  // at the end of the phase A before, so a product arriving in this cycle is taken directly.
   always_comb begin
     // Only the finish fields of the head are used here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -249,32 +261,41 @@ module sqm_head_window
     /* verilator lint_on UNUSEDSIGNAL */
     finish_t       base;
     product_t      addend;
-    front  = entries_r[0];
-    base   = front.finish;
-    addend = i_cand_product;
+    front       = entries_r[0];
+    base        = front.finish;
+    addend      = i_cand_product;
+    chain_ready = 1'b1;
     if (front.next_valid) begin
       base = front.next_finish;
-      for (int n = 0; n < 2; n++) begin
-        if (i_place_valid[n] && (i_place[n].flow == front.flow) &&
-            (i_place[n].next_desc == front.next_desc)) begin
-          base = i_place[n].finish;
-        end
-      end
       if (front.after_valid) begin
-        addend = front.after_product;
+        addend      = front.after_product;
+        chain_ready = front.after_ready;
+        for (int n = 0; n < 3; n++) begin
+          if (i_product_valid[n] && (i_product[n].flow == front.flow) &&
+              (i_product[n].after_desc == front.after_desc)) begin
+            addend      = i_product[n].product;
+            chain_ready = 1'b1;
+          end
+        end
       end
     end
     chain_sum = base + FIN_W'(addend);
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_phase_a) begin
-      chain_finish_r <= chain_sum;
+  assign o_chain_finish   = chain_sum;
+  assign o_chain_position = position_of(chain_sum, i_bucket_shift, BUCKET_W);
+
+  // Find the ready entry marked by the last weight write
+  always_comb begin
+    o_marked_valid = 1'b0;
+    o_marked       = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if ((i < int'(count)) && entries_r[i].marked && entries_r[i].ready) begin
+        o_marked_valid = 1'b1;
+        o_marked       = o_marked | entries_r[i];
+      end
     end
   end
-
-  assign o_chain_finish   = chain_finish_r;
-  assign o_chain_position = position_of(chain_finish_r, i_bucket_shift, BUCKET_W);
 
   // Find the held entry of the candidate flow when it has no next packet, counting a fill
   // of this cycle
@@ -320,6 +341,13 @@ module sqm_head_window
   assign o_count = count;
 
 `ifndef SYNTHESIS
+
+  // Check a removed head has the product behind its next packet
+  property p_chain_ready;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_phase_b && i_remove) |-> chain_ready;
+  endproperty
+  a_chain_ready :
+  assert property (p_chain_ready);
 
   // Check each slot takes its entry from a neighbour, the fetch or an insert
   for (genvar i = 0; i < DEPTH; i++) begin : g_source

@@ -10,15 +10,20 @@ module sqm_head_window_entry
     input logic i_rst_n,
 
     // Descriptor data and finish times, taken while the entry is held
-    input logic         i_held,
-    input logic         i_fill_valid,
-    input fill_t        i_fill,
-    input logic         i_after_fill_valid,
-    input after_fill_t  i_after_fill,
-    input logic         i_finish_valid,
-    input next_finish_t i_finish,
-    input logic         i_place_valid     [2],
-    input chain_t       i_place           [2],
+    input logic          i_held,
+    input logic          i_fill_valid,
+    input fill_t         i_fill,
+    input logic          i_after_fill_valid,
+    input after_fill_t   i_after_fill,
+    input logic          i_place_valid     [3],
+    input chain_t        i_place           [3],
+    input logic          i_product_valid   [3],
+    input product_fill_t i_product         [3],
+
+    // New weight of a flow
+    input logic     i_weight_valid,
+    input flow_id_t i_weight_flow,
+    input weight_t  i_weight,
 
     // Late mark and appended packet of this entry wherever it moves
     input  logic     i_late_clear,
@@ -45,26 +50,25 @@ module sqm_head_window_entry
   window_entry_t entry_nxt;
   window_entry_t refreshed;
 
-  // Take descriptor data and finish times for the held entry
+  // Take descriptor data, finish times and products for the held entry
   always_comb begin
     logic filled;
     logic after_match;
-    logic finish_match;
     logic place_match;
 
     refreshed = entry_r;
     filled = i_fill_valid && i_held && !entry_r.ready && (entry_r.flow == i_fill.flow);
     if (filled) begin
-      refreshed.ready         = 1'b1;
-      refreshed.handle        = i_fill.head.handle;
-      refreshed.length        = i_fill.head.length;
-      refreshed.due           = i_fill.head.due;
-      refreshed.next_valid    = i_fill.next.valid;
-      refreshed.next_desc     = i_fill.next.next;
-      refreshed.next_product  = i_fill.next.product;
-      refreshed.next_finished = 1'b0;
-      refreshed.next_placed   = 1'b0;
-      refreshed.after_valid   = 1'b0;
+      refreshed.ready       = 1'b1;
+      refreshed.handle      = i_fill.head.handle;
+      refreshed.length      = i_fill.head.length;
+      refreshed.due         = i_fill.head.due;
+      refreshed.weight      = i_fill.weight;
+      refreshed.next_valid  = i_fill.next.valid;
+      refreshed.next_desc   = i_fill.next.next;
+      refreshed.next_length = i_fill.next.length;
+      refreshed.next_placed = 1'b0;
+      refreshed.after_valid = 1'b0;
     end
 
     // Take the packet after the next one, matched against the next packet as the fill leaves it
@@ -72,27 +76,37 @@ module sqm_head_window_entry
         (entry_r.next_valid && !entry_r.after_valid &&
          (entry_r.next_desc == i_after_fill.next_desc));
     if (i_after_fill_valid && i_held && (entry_r.flow == i_after_fill.flow) && after_match) begin
-      refreshed.after_valid   = i_after_fill.after.valid;
-      refreshed.after_desc    = i_after_fill.after.next;
-      refreshed.after_product = i_after_fill.after.product;
+      refreshed.after_valid  = i_after_fill.after.valid;
+      refreshed.after_desc   = i_after_fill.after.next;
+      refreshed.after_length = i_after_fill.after.length;
+      refreshed.after_ready  = 1'b0;
     end
 
-    // Take the finish time and position of the next packet
-    finish_match = filled ? (i_fill.next.valid && (i_fill.next.next == i_finish.next_desc)) :
-        (entry_r.next_valid && (entry_r.next_desc == i_finish.next_desc));
-    if (i_finish_valid && i_held && (entry_r.flow == i_finish.flow) && finish_match) begin
-      refreshed.next_finished = 1'b1;
-      refreshed.next_finish   = i_finish.finish;
-    end
-    for (int n = 0; n < 2; n++) begin
+    // Take the finish time and position of the next packet, the refresh last
+    for (int n = 0; n < 3; n++) begin
       place_match = filled ? (i_fill.next.valid && (i_fill.next.next == i_place[n].next_desc)) :
           (entry_r.next_valid && (entry_r.next_desc == i_place[n].next_desc));
       if (i_place_valid[n] && i_held && (entry_r.flow == i_place[n].flow) && place_match) begin
-        refreshed.next_finished = 1'b1;
         refreshed.next_finish   = i_place[n].finish;
         refreshed.next_placed   = 1'b1;
         refreshed.next_position = i_place[n].position;
       end
+    end
+
+    // Take the product of the packet after the next one
+    for (int n = 0; n < 3; n++) begin
+      if (i_product_valid[n] && i_held && entry_r.after_valid &&
+          (entry_r.flow == i_product[n].flow) && (entry_r.after_desc == i_product[n].after_desc)) begin
+        refreshed.after_ready   = 1'b1;
+        refreshed.after_product = i_product[n].product;
+      end
+    end
+
+    // Mark the entry of a flow whose weight changes, for the refresh of its products
+    refreshed.marked = entry_r.marked && !i_weight_valid;
+    if (i_weight_valid && i_held && (entry_r.flow == i_weight_flow)) begin
+      refreshed.weight = i_weight;
+      refreshed.marked = 1'b1;
     end
   end
 
@@ -131,15 +145,16 @@ module sqm_head_window_entry
       entry_nxt.is_last = i_is_last;
     end
     if (append_next) begin
-      entry_nxt.next_valid    = 1'b1;
-      entry_nxt.next_desc     = i_append.desc;
-      entry_nxt.next_product  = i_append.product;
-      entry_nxt.next_finished = 1'b0;
-      entry_nxt.next_placed   = 1'b0;
+      entry_nxt.next_valid  = 1'b1;
+      entry_nxt.next_desc   = i_append.desc;
+      entry_nxt.next_length = i_append.length;
+      entry_nxt.next_placed = 1'b0;
     end
     if (append_after) begin
       entry_nxt.after_valid   = 1'b1;
       entry_nxt.after_desc    = i_append.desc;
+      entry_nxt.after_length  = i_append.length;
+      entry_nxt.after_ready   = 1'b1;
       entry_nxt.after_product = i_append.product;
     end
   end

@@ -97,7 +97,7 @@ package sqm_pkg;
     cells_t         cells;
     handle_t        handle;
     due_t           due;
-    product_t       product;
+    weight_t        weight;
   } adm_cand_t;
 
   // Output descriptor of the transmit and discard streams

@@ -246,12 +246,11 @@ module sqm_top
   logic         [   DEFICIT_W-1:0] deficit              [NUM_CLASSES];
   logic         [ NUM_CLASSES-1:0] calendar_nonempty;
   finish_t                         virtual_time         [NUM_CLASSES];
-  // Products travel with the descriptors, so the core needs neither the weight of a
-  // write nor a read of the configuration table.
   logic                            weight_valid;
   flow_id_t                        weight_flow;
   weight_t                         weight;
   flow_cfg_t                       cfg_rd_data;
+  product_t                        cand_product;
   logic                            discard_high_seen;
   // The admission decides from the one-hot winner and the visible heads.
   class_id_t                       step1_class;
@@ -262,8 +261,6 @@ module sqm_top
 
   assign virtual_time      = vt_virtual;
   assign discard_high_seen = discard_high;
-  assign cfg_rd_en         = 1'b0;
-  assign cfg_rd_flow       = '0;
 
   // Registers and APB
   sqm_regs #(
@@ -341,6 +338,10 @@ module sqm_top
       .o_lookup_flow      (lookup_flow),
       .i_lookup_cfg       (lookup_cfg),
       .o_cand             (cand),
+      .o_cand_product     (cand_product),
+      .i_weight_valid     (weight_valid),
+      .i_weight_flow      (weight_flow),
+      .i_weight           (weight),
       .i_head_visible     (head_visible),
       .i_head_cells       (head_cells),
       .i_tx_credit        (tx_credit),
@@ -566,6 +567,7 @@ module sqm_top
       .i_cycle_next          (cycle_next),
       .i_bucket_shift        (bucket_shift),
       .i_cand                (cand),
+      .i_cand_product        (cand_product),
       .i_take                (take),
       .i_admit               (admit),
       .i_invalid_discard     (invalid_discard),
@@ -633,6 +635,12 @@ module sqm_top
       .o_wlink_rd_en         (wlink_rd_en),
       .o_wlink_rd_addr       (wlink_rd_addr),
       .i_wlink_rd_data       (wlink_rd_data),
+      .o_cfg_rd_en           (cfg_rd_en),
+      .o_cfg_rd_flow         (cfg_rd_flow),
+      .i_cfg_rd_data         (cfg_rd_data),
+      .i_weight_valid        (weight_valid),
+      .i_weight_flow         (weight_flow),
+      .i_weight              (weight),
       .o_free_pop            (free_pop),
       .o_free_push           (free_push),
       .o_free_push_desc      (free_push_desc),

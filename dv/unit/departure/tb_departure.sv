@@ -133,6 +133,10 @@ module tb_departure
   flow_id_t                                weight_flow;
   weight_t                                 weight;
   flow_cfg_t                               cfg_rd_data;
+  logic                                    walker_cfg_rd_en;
+  flow_id_t                                walker_cfg_rd_flow;
+  flow_cfg_t                               walker_cfg;
+  product_t                                cand_product;
   logic                                    state_rd_en;
   flow_id_t                                state_rd_flow;
   flow_state_t                             state_rd_data;
@@ -263,6 +267,16 @@ module tb_departure
 
   assign phase_a = init_done && !slot_phase;
   assign phase_b = init_done && slot_phase;
+
+  // Answer the walker's weight reads from the class of each flow, one cycle later
+  assign cand_product = product_t'(cand.length) * product_t'(cand.weight);
+
+  always @(posedge clk) begin
+    walker_cfg <= '0;
+    if (walker_cfg_rd_en) begin
+      walker_cfg.weight <= weight_t'(weight_of(flow_class_cfg[walker_cfg_rd_flow]));
+    end
+  end
 
   // Admission and pushout requests, as the admission unit raises them
   assign admit = phase_a && cand.valid;
@@ -443,6 +457,7 @@ module tb_departure
       .i_cycle_next          (cycle_next),
       .i_bucket_shift        (bucket_shift),
       .i_cand                (cand),
+      .i_cand_product        (cand_product),
       .i_take                (admit),
       .i_admit               (admit),
       .i_invalid_discard     (1'b0),
@@ -510,6 +525,12 @@ module tb_departure
       .o_wlink_rd_en         (wlink_rd_en),
       .o_wlink_rd_addr       (wlink_rd_addr),
       .i_wlink_rd_data       (wlink_rd_data),
+      .o_cfg_rd_en           (walker_cfg_rd_en),
+      .o_cfg_rd_flow         (walker_cfg_rd_flow),
+      .i_cfg_rd_data         (walker_cfg),
+      .i_weight_valid        (1'b0),
+      .i_weight_flow         ('0),
+      .i_weight              ('0),
       .o_free_pop            (free_pop),
       .o_free_push           (free_push),
       .o_free_push_desc      (free_push_desc),
@@ -699,7 +720,7 @@ module tb_departure
       packet.handle = cand.handle;
       packet.length = cand.length;
       packet.due = cand.due;
-      packet.product = longint'(cand.product);
+      packet.product = longint'(cand_product);
       new_head = model.admit(cand.flow, cand.class_id, packet);
     end
 
@@ -773,7 +794,7 @@ module tb_departure
       next.cells    = length_cells(length_t'(request.length));
       next.handle   = handle_t'(next_handle);
       next.due      = due_counter + 1 + request.due_offset;
-      next.product  = product_t'(request.length) * product_t'(weight_of(class_id));
+      next.weight   = weight_t'(weight_of(class_id));
       next_handle   = (next_handle + 1) % (1 << HANDLE_W);
       cand <= next;
     end
