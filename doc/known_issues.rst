@@ -17,8 +17,12 @@ Design
     serial chain in ``sqm_departure_fetch`` (-600.2 ps from its inputs in a
     unit run, +463.3 ps between its registers).
   * When a pushed-out head has no next packet and its flow gets an admission
-    in the same slot, the new head's bucket is derived in the removal's
-    cycle.
+    in the same slot, the new head's finish time and bucket are derived in
+    the removal's cycle, from the candidate's product, which is ready only in
+    that phase B.
+  * The sum after a removal (the next finish time plus the product of the
+    packet after it) and its bucket are formed in the removal's phase B and
+    written into the restamped entry. This path has not been synthesized.
 
   The unit runs of ``sqm_virtual_time``, ``sqm_departure_apply``,
   ``sqm_admission`` and ``sqm_head_window`` fail on input-to-output paths
@@ -30,16 +34,6 @@ Design
   probe path from ``i_probe_class`` to ``o_probe_set``, also from input to
   output. The bit per bucket half added one 2:1 level to that read (-221.9 ps
   with one list per bucket). Its paths from registers have +1,629.7 ps.
-* A weight write changes the products only of packets transferred from two
-  cycles before the write completes (see Flow-table writes in
-  ``doc/interface.rst``). Packets that are buffered or wait in the input
-  queue keep the products of the old weight, because each product is formed
-  at the lookup and stored with its descriptor. The architecture asks for
-  every stamp computed from a fixed number of cycles after the write to use
-  the new weight, including the products held in the head windows and those
-  of waiting descriptors. A flow whose weight is changed while it is
-  backlogged therefore takes the new rate only after its buffered packets
-  have left.
 * The discard counter stays within -max(LW, 1.0) to LW. For a loss weight
   below 1.0 it can reach below -LW (down to -1.0), so the requirement's
   invariant (within one loss weight of zero) holds only for LW of 1.0 or more.
@@ -94,10 +88,6 @@ Verification
   an invalid descriptor, a threshold pushout or a candidate that waits for
   room. It runs one build of 8 classes with 1,024 buckets per zone and one of
   4 classes with 4,096.
-* ``cp_product_refresh`` no longer sees a product being replaced, because
-  products travel with the descriptors. It counts a weight write that reaches
-  a held entry whose next packet already has its product, which the
-  specification allows to keep the old weight.
 * ``make coverage`` misses two cover points of the test plan, an insert
   behind the window that the walker must fetch (``cp_search_missed_insert``)
   and a calendar search racing a clear (``cp_search_clear_race``). They are

@@ -14,7 +14,8 @@ Units
      - Job
    * - ``sqm_admission``
      - input queue, enqueue ready, flow-table lookup, checks, cells, due
-       time and product of each descriptor, occupancy and H, which discard is
+       time and weight of each descriptor, product of the candidate,
+       occupancy and H, which discard is
        due
    * - ``sqm_loss_calib``
      - load meters, loss-weight divider, CNT, deficits, priority and victim
@@ -35,8 +36,12 @@ Units
        (``sqm_edd``), choice of the removal, step-1 results, prefetch of the
        removed head's next packets
    * - ``sqm_departure_fetch``
-     - walker fetches and calendar searches, descriptor data of fetched
-       entries, next finish times of fetched entries and appends
+     - walker fetches and calendar searches, descriptor data and weight of
+       fetched entries, their products and next finish times, next finish
+       times of appends
+   * - ``sqm_departure_refresh``
+     - products and next finish time of the held entry of a flow whose weight
+       is written
    * - ``sqm_departure_apply``
      - phase-B effects of the slot: removal, restamp, admission, stamps of
        new flows, table writes of the flow state, descriptors and links,
@@ -278,8 +283,9 @@ Effective cycle. The configuration is written at the end of ``S(j)``. The
 admission looks a descriptor up in the first phase B after its transfer, so a
 transfer in ``S(j) - 2`` reads the table in ``S(j) - 1`` and gets the old
 entry, and a transfer in ``S(j) - 1`` or later reads it in ``S(j) + 1`` or
-later and gets the new one. No forwarding is needed. The product, the class
-and the enable check are all taken from this one lookup.
+later and gets the new one. No forwarding is needed. The class and the
+enable check are taken from this one lookup. The weight is taken too, but a
+weight write can still change it later (see Weight writes).
 
 A write that enables a flow or changes its class clears the flow's previous
 finish. The flow state table has no write port to spare for it under full
@@ -363,13 +369,12 @@ build.
      - 66
    * - descriptor link
      - descriptor
-     - next descriptor of the flow, the product of its length and weight, and
-       a valid bit
-     - 54
+     - next descriptor of the flow, its length, and a valid bit
+     - 29
    * - descriptor link (walker copy)
      - descriptor
      - the same, written identically, for the walker
-     - 54
+     - 29
    * - free list
      - position
      - free descriptor numbers
@@ -411,7 +416,7 @@ halves add no reads or writes to the port budget below.
      - Reads
      - Writes
    * - flow configuration
-     - admission lookup
+     - admission lookup, walker fetch (weight)
      - APB, sweep
    * - flow configuration (APB copy)
      - APB
@@ -459,19 +464,24 @@ half), the head packet (descriptor, handle, length, due time), whether the
 flow is the last of its list, and two following packets of the flow when
 they are known:
 
-* the next packet, with its finish time and its position computed ahead;
-* the packet after it, with the product of its length and weight.
+* the next packet, with its length, finish time and position computed ahead;
+* the packet after it, with its length and the product of its length and
+  weight.
 
-The product of every packet is computed once at admission and travels with
-the packet in the descriptor link table, so the core has no multiplier and
-never reads the flow configuration. A restamp therefore needs no add and no
+The entry also holds the weight of its flow. The descriptor link table holds
+lengths, and every product is formed from a length and the weight of the
+entry, fetch or candidate that it belongs to, two pipelined stages ahead of
+the add that uses it (``sqm_multiplier``). A restamp needs no add and no
 bucket in the removal's cycle. The removed head is replaced by its next
-packet, whose bucket is compared in parallel with every held entry. In the
-phase A before, each window adds the product of the packet after the next one
-to the next finish time of its head, and the bucket of that sum is formed in
-phase B, so the restamped entry leaves the removal with its own next packet
-complete. The link read in phase A of the removal brings the packet after
-that. One flow alone in its class can be removed in every slot this way.
+packet, whose bucket is compared in parallel with every held entry. In phase
+B of the removal, the window adds the product of the packet after the next one
+to the next finish time of its head and forms the bucket of that sum, so the
+restamped entry leaves the removal with its own next packet complete. The link
+read in phase A of the removal brings the packet after that, and
+``sqm_departure_apply`` multiplies its length over that phase B and the next
+phase A. The product reaches the entry in the following phase B, and the
+window's sum takes it from there directly when the same flow is removed
+again. One flow alone in its class can be removed in every slot this way.
 
 The following packets of other entries are completed off the slot loop:
 
@@ -482,24 +492,81 @@ The following packets of other entries are completed off the slot loop:
      - Next packet
      - Packet after it
    * - walker fetch
-     - link of the head, finish time added in phase B and bucket formed in
-       phase A of the next slot
-     - link of the next packet from the walker copy of the link table
+     - link of the head in phase A of slot s + 1, multiplied in that phase A
+       and phase B, finish time and bucket formed in phase A of slot s + 2
+     - link of the next packet from the walker copy in phase B of slot s + 1,
+       product handed over in phase B of slot s + 2
    * - admission to a held flow
      - the admitted packet, finish time added in phase B and bucket formed in
        the next phase A
-     - the admitted packet, when the next one is known
+     - the admitted packet with the candidate's product, when the next one is
+       known
    * - restamp
-     - the packet after the removed head's next one, completed by the head's
-       finisher
-     - link read in phase A of the removal
+     - the packet after the removed head's next one, completed by the
+       window's sum
+     - link read in phase A of the removal, product handed over in the next
+       phase B
 
-An admission right behind a removed head (the same flow in step 1 and step 2,
-or step 2 and step 3) is added by the head's finisher in the decision cycle,
-which already takes the candidate's product when the head has no packet after
-its next one. When a pushed-out head has no next packet, the admitted packet
-becomes the new head, and its bucket is formed in phase B from the sum of the
-decision cycle.
+The walker fetch of slot s reads the flow's weight from the flow
+configuration in phase A, beside the timing queue entry. The entry can first
+be removed in slot s + 2, whose phase B finds the next finish time and the
+product of the packet after it in place.
+
+The admission candidate is multiplied in the phase B that loads it and the
+phase A of its slot, so its product is valid in the phase B that applies the
+slot. An admission right behind a removed head (the same flow in step 1 and
+step 2, or step 2 and step 3) is added by the window's sum, which takes the
+candidate's product when the head has no packet after its next one. When a
+pushed-out head has no next packet, the admitted packet becomes the new head,
+and its finish time and bucket are formed in phase B from the head's finish
+time and the candidate's product.
+
+Weight writes
+-------------
+
+A weight write reaches the block in phase A of slot j, when the flow table
+is written. The rule of the specification (``WEIGHT_LATENCY``) follows from
+where the weight is held and when each product is formed:
+
+* Window entries, the walker fetch in flight, the pending stamp of a newly
+  backlogged flow and the latest-write register (``o_last_weight`` of
+  ``sqm_departure_refresh``) take the new weight at the end of that phase A.
+  A product formed from then on is first used by a stamp of slot j + 2,
+  because a restamp uses the product of the packet after the next one only
+  in the restamp that follows.
+* The admission takes the new weight one slot later, at the end of phase A of
+  slot j + 1, into the lookup stages, the queued descriptors and from there
+  the candidate. The candidate of slot j + 1 is multiplied with the old
+  weight, because a stamp of a newly backlogged flow in that slot still uses
+  it.
+* A product formed before the write can still be used in slot j + 2 or later.
+  ``sqm_departure_refresh`` recomputes those products for the flow.
+
+.. list-table:: Refresh of the held entry
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - phase A of slot j
+     - write, the held entry of the flow is marked
+   * - phase A of slot j + 1
+     - the marked entry and the candidate are read, and the lengths of the
+       entry's next packet, the packet after it and the candidate are
+       multiplied by the new weight (three multipliers)
+   * - phase B of slot j + 1
+     - second multiplier stage, and the entry of the flow after this phase B
+       is followed: a restamp, a stamp of the flow, its removal or an append
+   * - phase A of slot j + 2
+     - next finish time and bucket of that entry from the new product,
+       written into the entry
+   * - phase B of slot j + 2
+     - new product of the packet after the next one, written into the entry
+
+A removal in slot j + 1 restamps with the old products, as the specification
+requires, and the refresh then overwrites the next finish time that it left.
+Each refreshed value is matched to the entry by flow and descriptor, so a
+value for a packet that has left the entry is dropped. Two flow-table writes
+are at least five cycles apart, so one refresh runs at a time.
 
 The walker fetches entries in schedule order. It follows the timing queue
 link of the last fetched flow while that flow is not the last of its list,

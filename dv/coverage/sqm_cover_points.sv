@@ -219,8 +219,7 @@ module sqm_cover_points
       |-> (u_departure.u_apply.victim.head_desc != u_departure.u_apply.alloc_desc));
 
   // Weight writes that meet a head window
-  // Products travel with the descriptors, so a held entry keeps the product of
-  // its next packet after a weight write to its flow.
+  // Weight writes to a held flow, and to one whose next finish time is refreshed
   logic [NUM_CLASSES-1:0] weight_change_held;
   logic [NUM_CLASSES-1:0] product_refresh;
 

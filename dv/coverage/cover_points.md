@@ -54,7 +54,7 @@ second form.
 | `cp_search_missed_insert` | an insert lands behind the window where the search has already passed | rtl/sqm_head_window_insert.sv `if ((walk.scan == SCAN_END)` |
 | `cp_window_overflow` | an insert into a full window pushes its last entry out | rtl/sqm_head_window_insert.sv `if (overflow) begin` |
 | `cp_weight_change_held` | a weight write reaches a flow held in a head window | cover property |
-| `cp_product_refresh` | a weight write reaches a held flow whose next packet already carries its product, which it keeps | cover property |
+| `cp_product_refresh` | a weight write reaches a held flow whose next packet already has its finish time, which the refresh replaces | cover property |
 | `cp_search_clear_race` | a search reads a bitmap word whose bucket is cleared in the same cycle | rtl/sqm_calendar.sv `if (clear_restore) begin` |
 
 ## Departure and ports
