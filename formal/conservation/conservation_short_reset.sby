@@ -39,6 +39,7 @@ prep -top conservation_proof
 ../../rtl/sqm_walker.sv
 ../../rtl/sqm_departure_tx.sv
 ../../rtl/sqm_departure_fetch.sv
+../../rtl/sqm_departure_refresh.sv
 ../../rtl/sqm_departure_apply.sv
 ../../rtl/sqm_departure_heads.sv
 ../../rtl/sqm_departure.sv
