@@ -84,9 +84,9 @@ and checks that every accepted handle left and that `occupancy` is 0. Seeds
 | Run | Reset | Depth | Run time | Result |
 | --- | --- | --- | --- | --- |
 | `conservation.sby` | 3 cycles | 34 steps (to cycle 30 after reset) | 5 min 37 s | pass |
-| `conservation_short_reset.sby` | 1 cycle | 24 steps, fails at step 21 (cycle 20) | 2 min 50 s | fail |
+| `conservation_short_reset.sby` | 1 cycle | 24 steps | 2 min 42 s | pass |
 | `run_sim.sh`, seeds 1 to 8 | 3 cycles | 20,000 cycles each | 36 s with the build | pass |
-| `run_sim.sh`, seeds 9 and 10 | 1 cycle | seed 9 stops at the first reset, seed 10 at the reset under traffic (cycle 10,000) | | fail |
+| `run_sim.sh`, seeds 9 and 10 | 1 cycle | 20,000 cycles each | | pass |
 
 The deep proof ran alone on one core, and the others shared the machine.
 Step 33 alone takes about 3 minutes, and each later step takes longer, so
@@ -104,20 +104,16 @@ k-induction (`mode prove`, depth 6) does not converge. The induction step
 starts from states that no reset reaches, because the harness counters are
 not tied to the state of the design, so the proof is bounded.
 
-## Known failure
+## Short reset
 
-A one-cycle reset (or a two-cycle one) lets a stale valid bit of the
-admission multiplier (`u_admission.u_multiplier`, whose valid pipe has no
-reset) push a descriptor into the input queue in cycle 0 with no enqueue
-transfer. The descriptor is admitted in slot 1 and counted in `occupancy`.
-The interface specification sets no minimum reset length, so
-`conservation_short_reset.sby` keeps this case and fails until the RTL
-resets the pipe. In its trace `product_valid` is high in cycle 0, the input
-queue holds one entry from cycle 1, `admit` is high in cycle 18 and
-`occupancy` is 15 in cycle 20, where at most 11 cells of legal length were
-accepted. In simulation the design's own `a_product_phase` assertion fires
-in the first cycle after the same reset (seeds 9 and 10). The walker and prefetch
-multipliers in `sqm_virtual_time` have the same unreset valid pipe.
+A one-cycle reset (or a two-cycle one) once let a stale valid bit of the
+admission multiplier push a descriptor into the input queue in cycle 0 with
+no enqueue transfer, and the proof with a one-cycle reset failed at step 21.
+The input queue is now pushed from a valid pipe that is reset
+(`dated_valid_r` in `sqm_admission`), and the multipliers no longer drive a
+push. `conservation_short_reset.sby` and seeds 9 and 10 of `run_sim.sh` pass
+on this RTL (results table). The interface specification sets no minimum
+reset length, so the proof stays in the set.
 
 ## Limits
 
