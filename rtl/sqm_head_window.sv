@@ -252,8 +252,8 @@ module sqm_head_window
   end
 
   // Add the product of the packet after the next one to the head's next finish time. The
-  // sum is formed in phase B because a product read with the last removal's link lands only
-  // at the end of the phase A before, so a product arriving in this cycle is taken directly.
+  // sum is formed in phase B, because the product of a packet read by the last removal
+  // arrives only in this phase B, and is taken here directly.
   always_comb begin
     // Only the finish fields of the head are used here.
     /* verilator lint_off UNUSEDSIGNAL */
