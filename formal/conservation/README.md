@@ -83,13 +83,13 @@ and checks that every accepted handle left and that `occupancy` is 0. Seeds
 
 | Run | Reset | Depth | Run time | Result |
 | --- | --- | --- | --- | --- |
-| `conservation.sby` | 3 cycles | 34 steps (to cycle 30 after reset) | 5 min 37 s | pass |
+| `conservation.sby` | 3 cycles | 34 steps (to cycle 30 after reset) | 7 min 29 s | pass |
 | `conservation_short_reset.sby` | 1 cycle | 24 steps | 2 min 42 s | pass |
 | `run_sim.sh`, seeds 1 to 8 | 3 cycles | 20,000 cycles each | 36 s with the build | pass |
 | `run_sim.sh`, seeds 9 and 10 | 1 cycle | 20,000 cycles each | | pass |
 
-The deep proof ran alone on one core, and the others shared the machine.
-Step 33 alone takes about 3 minutes, and each later step takes longer, so
+Both proofs ran on a machine shared with other jobs. Step 33 of the deep
+proof alone takes about 3 minutes, and each later step takes longer, so
 the depth was set to keep the run under 10 minutes. The first invalid
 descriptor can reach the discard port in cycle 26, and in simulation the
 first transmit appears in cycle 30, so the bound reaches the first packets
