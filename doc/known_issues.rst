@@ -8,9 +8,20 @@ Design
 ------
 
 * Timing is not closed. The EDD choice, the admission checks, the discard
-  choice, the walker's grants and the head windows come from registered keys,
-  registered compare results, all-pairs compare matrices and one level of
-  position compares. The unit runs of ``sqm_virtual_time``, ``sqm_departure_apply``,
+  choice, the walker's grants and the head windows now come from registered
+  keys, registered compare results, all-pairs compare matrices and one level
+  of position compares, but two parts of the slot loop are not yet within one compare
+  level per cycle:
+
+  * When a pushed-out head has no next packet and its flow gets an admission
+    in the same slot, the new head's finish time and bucket are derived in
+    the removal's cycle, from the candidate's product, which is ready only in
+    that phase B.
+  * The sum after a removal (the next finish time plus the product of the
+    packet after it) and its bucket are formed in the removal's phase B and
+    written into the restamped entry. This path has not been synthesized.
+
+  The unit runs of ``sqm_virtual_time``, ``sqm_departure_apply``,
   ``sqm_admission`` and ``sqm_head_window`` fail on input-to-output paths
   (-423.2 ps, -444.9 ps, -198.4 ps and -853.2 ps) that only the full run can
   confirm. So does ``sqm_departure_fetch``, by -90.1 ps from ``i_bucket_shift``
@@ -22,16 +33,6 @@ Design
   probe ports. The calendar without them has not been synthesized. A run of
   ``syn/run_synth.sh`` at 4 classes and 1,024 buckets per zone was stopped
   in ABC after 75 minutes on a loaded machine.
-* A weight write changes the products only of packets transferred from two
-  cycles before the write completes (see Flow-table writes in
-  ``doc/interface.rst``). Packets that are buffered or wait in the input
-  queue keep the products of the old weight, because each product is formed
-  at the lookup and stored with its descriptor. The architecture asks for
-  every stamp computed from a fixed number of cycles after the write to use
-  the new weight, including the products held in the head windows and those
-  of waiting descriptors. A flow whose weight is changed while it is
-  backlogged therefore takes the new rate only after its buffered packets
-  have left.
 * The discard counter stays within -max(LW, 1.0) to LW. For a loss weight
   below 1.0 it can reach below -LW (down to -1.0), so the requirement's
   invariant (within one loss weight of zero) holds only for LW of 1.0 or more.
@@ -86,10 +87,6 @@ Verification
   an invalid descriptor, a threshold pushout or a candidate that waits for
   room. It runs one build of 8 classes with 1,024 buckets per zone and one of
   4 classes with 4,096.
-* ``cp_product_refresh`` no longer sees a product being replaced, because
-  products travel with the descriptors. It counts a weight write that reaches
-  a held entry whose next packet already has its product, which the
-  specification allows to keep the old weight.
 * ``make coverage`` misses two cover points of the test plan, an insert
   behind the window that the walker must fetch (``cp_search_missed_insert``)
   and a calendar search racing a clear (``cp_search_clear_race``). They are
