@@ -44,11 +44,11 @@ LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 FORMAL_PROOFS = $(sort $(wildcard formal/*/*.sby))
 FORMAL_TARGETS = $(patsubst %.sby,formal-%,$(notdir $(FORMAL_PROOFS)))
 
-.PHONY: help lint elab test long formal coverage mutants synth check-filelist check-unit-tests \
+.PHONY: help lint elab test long formal coverage mutants synth gate check-filelist check-unit-tests \
 	$(LINT_VERILATOR) $(LINT_SLANG) lint-format $(FORMAL_TARGETS)
 
 help:
-	@echo "Targets: lint elab test long formal coverage mutants synth"
+	@echo "Targets: lint elab test long formal coverage mutants synth gate"
 
 check-filelist:
 	@test -f $(FILELIST) || { echo "FAIL: missing $(FILELIST)"; exit 1; }
@@ -148,3 +148,17 @@ synth: check-filelist
 	@test -n "$(filter $(BUILD),$(BUILDS))" || { echo "FAIL: BUILD must be one of $(BUILDS)"; exit 1; }
 	@test -z "$(UNIT)" -o "$(BUILD)" = default || { echo "FAIL: a unit is synthesized with its default parameters only"; exit 1; }
 	syn/run_synth.sh $(SYNTH_DIR) $(SYNTH_TOP) $(if $(UNIT),,$(PARAMS_$(BUILD)))
+
+# Run the minimum build's netlist in Icarus from X (outside CI). Synthesis
+# fails on negative slack after it has written the netlist, so only a missing
+# netlist stops the run. GATE_NETLIST and GATE_RAM_PORTS can name another one.
+GATE_SYNTH_DIR := $(BUILD_DIR)/synth/$(TOP)_min
+GATE_NETLIST ?= $(GATE_SYNTH_DIR)/results/asap7/sqm/base/1_2_yosys.v
+GATE_RAM_PORTS ?= $(GATE_SYNTH_DIR)/objects/asap7/sqm/base/ram_blackboxes.v
+
+gate: check-filelist
+	@if [ ! -f $(GATE_NETLIST) ]; then \
+	  echo "no netlist at $(GATE_NETLIST), running make synth BUILD=min"; \
+	  $(MAKE) --no-print-directory synth BUILD=min || echo "make synth BUILD=min failed, looking for its netlist"; \
+	fi
+	BUILD_DIR=$(BUILD_DIR)/gate dv/gate/run.sh $(GATE_NETLIST) $(GATE_RAM_PORTS)
