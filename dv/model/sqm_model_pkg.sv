@@ -19,6 +19,7 @@ package sqm_model_pkg;
   localparam int unsigned INTERVAL_SLOTS = 32768;
   localparam int unsigned LW_LOAD_DELAY = 32;
   localparam int unsigned VISIBLE_LATENCY = 2;
+  localparam int unsigned WEIGHT_LATENCY = 2;
   localparam int unsigned MAX_CLASSES = 8;
   localparam int unsigned MIN_LENGTH = 64;
   localparam int unsigned MAX_LENGTH = 9216;
@@ -83,10 +84,15 @@ package sqm_model_pkg;
     logic [13:0] length;
     logic [19:0] handle;
     logic [2:0] class_id;
-    logic [24:0] weight;
     logic [31:0] due;
     logic [2:0] reason;
   } in_entry_t;
+
+  typedef struct {
+    int unsigned flow;
+    int unsigned weight;
+    longint from_slot;
+  } weight_write_t;
 
   function automatic string entry_text(out_entry_t entry);
     return $sformatf(
@@ -135,6 +141,10 @@ package sqm_model_pkg;
     int unsigned cfg_weight[];
     int unsigned enabled_count[MAX_CLASSES];
 
+    // Inverse weight of each flow's stamps, and the writes not yet in force for them
+    int unsigned stamp_weight[];
+    weight_write_t weight_writes[$];
+
     // Class scheduling state
     longint vtime[MAX_CLASSES];
     bit zone_cur[MAX_CLASSES];
@@ -165,7 +175,6 @@ package sqm_model_pkg;
     int unsigned desc_handle[];
     int unsigned desc_length[];
     int unsigned desc_due[];
-    int unsigned desc_weight[];
     int desc_next[];
     int free_desc[$];
 
@@ -237,6 +246,7 @@ package sqm_model_pkg;
       cfg_enable = new[flows];
       cfg_class = new[flows];
       cfg_weight = new[flows];
+      stamp_weight = new[flows];
       bucket_link = new[flows];
       finish = new[flows];
       prev_finish = new[flows];
@@ -252,7 +262,6 @@ package sqm_model_pkg;
       desc_handle = new[cells];
       desc_length = new[cells];
       desc_due = new[cells];
-      desc_weight = new[cells];
       desc_next = new[cells];
       reset();
     endfunction
@@ -288,6 +297,7 @@ package sqm_model_pkg;
         cfg_enable[f] = 0;
         cfg_class[f] = 0;
         cfg_weight[f] = 0;
+        stamp_weight[f] = 0;
         bucket_link[f] = -1;
         finish[f] = 0;
         prev_finish[f] = 0;
@@ -301,6 +311,7 @@ package sqm_model_pkg;
         removed_slot[f] = -1;
         left_slot[f] = -1;
       end
+      weight_writes.delete();
       bucket_first.delete();
       bucket_last.delete();
       free_desc.delete();
@@ -383,12 +394,10 @@ package sqm_model_pkg;
       flow = entry.flow;
       length = entry.length;
       entry.class_id = 0;
-      entry.weight = 0;
       if (flow >= num_flows) begin
         entry.reason = 3'(REASON_UNKNOWN_FLOW);
       end else begin
         entry.class_id = 3'(cfg_class[flow]);
-        entry.weight   = 25'(cfg_weight[flow]);
         if (!cfg_enable[flow]) entry.reason = 3'(REASON_DISABLED_FLOW);
         else if (length < MIN_LENGTH || length > MAX_LENGTH) entry.reason = 3'(REASON_BAD_LENGTH);
         else entry.reason = 3'(REASON_NONE);
@@ -423,6 +432,15 @@ package sqm_model_pkg;
       foreach (input_queue[i])
       if (input_queue[i].flow == flow && longint'(input_queue[i].cycle) + 2 < cycle) return 1;
       return 0;
+    endfunction
+
+    // Inverse weight of a stamp computed in the current slot
+    function int unsigned weight_for_stamp(int unsigned flow);
+      while (weight_writes.size() != 0 && weight_writes[0].from_slot <= longint'(slot)) begin
+        stamp_weight[weight_writes[0].flow] = weight_writes[0].weight;
+        void'(weight_writes.pop_front());
+      end
+      return stamp_weight[flow];
     endfunction
 
     function void tx_transfer(longint cycle);
@@ -575,7 +593,8 @@ package sqm_model_pkg;
       // Restamp the next packet or keep the previous finish
       if (flow_count[flow] != 0) begin
         desc = flow_head[flow];
-        finish[flow] = (fin + longint'(desc_length[desc]) * longint'(desc_weight[desc])) & FIN_MASK;
+        finish[flow] = (fin + longint'(desc_length[desc]) * longint'(weight_for_stamp(flow))) &
+            FIN_MASK;
         calendar_append(flow, class_id);
       end else begin
         prev_finish[flow] = fin;
@@ -608,7 +627,6 @@ package sqm_model_pkg;
       desc_handle[desc] = entry.handle;
       desc_length[desc] = entry.length;
       desc_due[desc] = entry.due;
-      desc_weight[desc] = entry.weight;
       desc_next[desc] = -1;
       cells = cells_of(entry.length);
       occupancy += cells;
@@ -642,7 +660,7 @@ package sqm_model_pkg;
           distance < (longint'(1) << shift[class_id]))
         base = prev_finish[flow];
       else base = vtime[class_id];
-      finish[flow] = (base + longint'(entry.length) * longint'(entry.weight)) & FIN_MASK;
+      finish[flow] = (base + longint'(entry.length) * longint'(weight_for_stamp(flow))) & FIN_MASK;
       visible_slot[flow] = longint'(slot) + VISIBLE_LATENCY;
       calendar_append(flow, class_id);
     endfunction
@@ -1038,6 +1056,10 @@ package sqm_model_pkg;
           cfg_enable[index] = new_enable;
           cfg_class[index]  = new_class;
           cfg_weight[index] = new_weight;
+
+          // Stamps take the weight from slot j + WEIGHT_LATENCY, where j is the
+          // slot of the write, the one stepped last
+          weight_writes.push_back('{index, new_weight, longint'(slot) - 1 + WEIGHT_LATENCY});
 
           // Reclassify the descriptors transferred from two cycles before the write
           foreach (input_queue[i])

@@ -517,13 +517,45 @@ module sqm_model_test;
     wr(INIT + 2 * 250 + 1, 32'h10010, flow_word(1, 2, 256));
     mac_open_cycle = 100000;
     run(3000);
-    expect_value("finish of a transfer in S(j) - 2", model.finish[1], 25600);
+    expect_value("finish of a transfer in S(j) - 2, stamped in slot j + 2", model.finish[1], 51200);
     expect_value("finish of a transfer in S(j) - 1", model.finish[2], 51200);
     expect_value("class after a refused change", model.cfg_class[3], 0);
     expect_value("class after an accepted change", model.cfg_class[4], 2);
     expect_value("class 0 packets", model.class_packets[0], 3);
     expect_value("class 2 packets", model.class_packets[2], 1);
     expect_value("ERROR", model.error_bit, 1);
+
+    // Weight write that completes in S(300) + 1 against stamps of slots 301 and 302
+    $display("case weight_latency");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(INIT, 32'h10000, flow_word(1, 1, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
+    wr(INIT + 2 * 300 + 1, 32'h10004, flow_word(1, 0, 512));
+    fillers(2100);
+    enq(2200, 1, 100, 32'hD1);
+    enq(2202, 1, 100, 32'hD2);
+    mac_open_cycle   = 100000;
+
+    // Restamp by a departure in slot 301 takes the old weight, in slot 302 the new
+    mac_single_takes = {INIT + 2 * 300};
+    run(INIT + 2 * 320);
+    expect_value("restamp in slot j + 1", model.finish[1], 51200);
+    mac_single_takes = {INIT + 2 * 300 + 1};
+    run(INIT + 2 * 320);
+    expect_value("restamp in slot j + 2", model.finish[1], 76800);
+    mac_single_takes.delete();
+
+    // Stamp of a waiting descriptor admitted in slot 301, then in slot 302
+    void'(events.pop_back());
+    void'(events.pop_back());
+    enq(INIT + 2 * 300 - 4, 1, 100, 32'hD3);
+    run(INIT + 2 * 320);
+    expect_value("stamp of a transfer in S(j) - 4 in slot j + 1", model.finish[1], 25600);
+    void'(events.pop_back());
+    enq(INIT + 2 * 300 - 3, 1, 100, 32'hD4);
+    run(INIT + 2 * 320);
+    expect_value("stamp of a transfer in S(j) - 3 in slot j + 2", model.finish[1], 51200);
 
     // Meters after one interval and the loss weight load 32 slots later
     $display("case loss_weight");
