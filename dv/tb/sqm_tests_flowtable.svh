@@ -502,7 +502,9 @@ task automatic waiting_boundary(int unsigned kind, int unsigned offset);
   drain_all();
   u_scoreboard.keep_log = 0;
 
-  // The rival finishes at 51200; the flow at 25600 with the old weight, 102400 with the new
+  // The rival finishes at 51200; the flow at 25600 with the old weight, 102400 with the new.
+  // A transfer from S(j) - 3 on is admitted and stamped in slot j + 2 or later,
+  // which takes the new weight.
   case (kind)
     WAIT_WEIGHT: begin
       flow_position  = -1;
@@ -511,11 +513,11 @@ task automatic waiting_boundary(int unsigned kind, int unsigned offset);
         if (u_scoreboard.tx_log[i] == flow_handle) flow_position = i;
         if (u_scoreboard.tx_log[i] == rival_handle) rival_position = i;
       end
-      if (flow_position < 0 || rival_position < 0 || (flow_position > rival_position) != late_entry)
+      if (flow_position < 0 || rival_position < 0 || (flow_position > rival_position) != (offset <= 4))
         tb_fail($sformatf(
                 "weight change with a transfer in w - %0d: expected the %s weight",
                 offset,
-                late_entry ? "new" : "old"
+                (offset <= 4) ? "new" : "old"
                 ));
     end
     WAIT_CLASS: begin

@@ -204,6 +204,7 @@ module tb_top
   `include "sqm_tests.svh"
   `include "sqm_tests_mutants.svh"
   `include "sqm_tests_flowtable.svh"
+  `include "sqm_tests_weight.svh"
   `include "sqm_tests_loss.svh"
   `include "sqm_tests_sched.svh"
   `include "sqm_tests_calendar.svh"

@@ -167,7 +167,8 @@ because they are built far more often than they run.
 | `walker_contention` | Every class holds 16 to 47 flows (the last class 4 to 19) of 64-byte packets, each packet one to six buckets after the one before, and the last class also holds one to four flows of which many packets fit in one bucket half. The last class has a delay bound of 0 and the others one random bound below 64. The load is 300 % and the MAC, unpaced, stalls for up to 20 cycles on 100 draws per 1000 cycles, so the buffer fills and pushouts start while the classes compete for the walker's one fetch and one search per slot. Seed 221 at the minimum size places a stamp before a late restamp that the walker lists next (`cp_stamp_before_late_lister`). |
 | `flow_table_load` | 64-byte packets at 400 % load fill the buffer behind a held MAC, which then runs at line rate. Every 1,000 cycles a flow-table read or write is made, and the writes alternate enabled flows between their weight and half of it. Every access must complete within the bound of section Handshakes, and the test prints the waits and the enqueue rate, which must stay at one per slot. |
 | `flow_table_first_cycle` | A flow-table write and then a read with their access phase in the first cycle after the sweep, each with an enqueue transfer in that cycle. Then a reset is released so that a `CTRL` write has its access phase in cycle 0, with a descriptor offered from cycle 1 that must transfer in cycle `INIT_CYCLES` and a flow-table read that must complete in cycle `INIT_CYCLES + 3`. |
-| `waiting_weight_change`, `waiting_class_change`, `waiting_disable` | With the buffer exactly full behind a held MAC and buffer manager, a descriptor of the flow waits for more than eight slots when its weight, class or enable is written. The class change and the disable must be refused with `PSLVERR` and `ERROR`, the weight change accepted. Then six rounds place the write's completion in cycle w = S(j) + 1 and the flow's transfer in cycle w - 5 to w. Transfers up to w - 3 keep the old entry and make a class change or disable refused, and later ones take the new entry (a class change, a discard as `DISABLED_FLOW`, or the new weight, which orders the flow behind a rival flow). |
+| `waiting_weight_change`, `waiting_class_change`, `waiting_disable` | With the buffer exactly full behind a held MAC and buffer manager, a descriptor of the flow waits for more than eight slots when its weight, class or enable is written. The class change and the disable must be refused with `PSLVERR` and `ERROR`, the weight change accepted. Then six rounds place the write's completion in cycle w = S(j) + 1 and the flow's transfer in cycle w - 5 to w. Transfers up to w - 3 keep the old entry and make a class change or disable refused, and later ones take the new entry (a class change or a discard as `DISABLED_FLOW`). A transfer from w - 4 on is admitted in slot j + 2 or later, so its stamp takes the new weight, which orders the flow behind a rival flow. |
+| `weight_backlog` | Four flows of class 0 with inverse weights 256, 256, 512 and 768 are kept backlogged behind a MAC at line rate. The first flow, 200 packets deep, is written to 1024 and then to 128. Its share of the transmitted bytes over 800 transmits before the writes and after each must lie within 0.03 of its 1/w over the sum of 1/w of the four flows. Then 20 writes land at random while the flow holds one or two packets. Six rounds place the removal of its head in slot j to j + 3 around a write that completes in S(j) + 1, eight rounds place the transfer of a descriptor of the idle flow in cycle w - 7 to w, and a last write lands while the buffer is held full with packets of the flow buffered and one waiting. Each round checks against a rival flow that the stamp took the new weight exactly when it was computed in slot j + 2 or later. |
 
 ## Register header
 
@@ -334,6 +335,56 @@ A case that does not reach what it aims at (for example fewer inserts before
 the end of a full window than it asks for) fails, and a case that claims one
 removal per slot fails when the measured slots hold fewer.
 
+## Gate-level test
+
+`make gate` runs `dv/gate/tb_gate.sv` in Icarus on the netlist of
+`make synth BUILD=min`, with the ASAP7 cell models `*RVT*.v` and `empty.v`
+from `$FLOW_HOME/platforms/asap7/verilog/stdcell`. It runs synthesis first
+when `build/synth/sqm_top_min` holds no netlist. Synthesis fails on negative
+slack only after it has written the netlist, so the target then goes on with
+that netlist and stops only when none was written. A netlist that exists is
+used as it is, so remove the folder after you change the RTL. Another netlist
+runs with `make gate GATE_NETLIST=... GATE_RAM_PORTS=...`, and `GATE_MODELS`
+can name simulation models of further cells, such as RAM macros. The target
+fails when the netlist or a cell model is missing, the compile fails, or the
+run does not end with `PASS gate`.
+
+The RAM wrappers are black boxes in the netlist. `dv/gate/run.sh` gives each
+one the model `dv/gate/sqm_gate_ram.sv`, sized from the port list that
+synthesis writes beside the netlist (`ram_blackboxes.v`). The model returns
+the word one cycle after the read, returns the old word when the same word is
+written in that cycle, and holds its read data while no read is requested. A
+write with an unknown enable or address makes every word that it could reach
+unknown.
+
+Every flip-flop and RAM word starts unknown, because the cell models and the
+RAM model have no initial values. The testbench holds `i_rst_n` low for eight
+cycles and checks in the middle of every cycle:
+
+| Check | When |
+|---|---|
+| `o_enq_ready`, `o_tx_valid`, `o_disc_valid`, `o_pready` and `o_pslverr` are 0 or 1 | from the first rising edge with `i_rst_n` low to the end of the run |
+| `o_enq_ready`, `o_tx_valid`, `o_disc_valid` and `o_pready` are low | while `i_rst_n` is low |
+| `o_enq_ready`, `o_tx_valid` and `o_disc_valid` are low | cycles 0 to `INIT_CYCLES` - 1 |
+| the payload of a stream is known while its valid is high, and `o_prdata` when a read completes | always |
+| a register access completes in its first access-phase cycle, a flow-table access as section Handshakes of `doc/interface.rst` gives | every access |
+
+The test reads `ID` and `STATUS` during the sweep and `STATUS` and `PARAMS`
+after it. It sets a bucket shift of 14 for class 0 and a delay bound of
+100,000 cycles for class 2, enables four flows and sets `ENABLE`. With the
+MAC held, eight 64-byte packets of flow 5 (class 1) take every transmit
+credit. Then two 1,500-byte packets of flow 20 (class 2), six 128-byte
+packets of flow 10 (class 0, w = 256) and three of flow 11 (class 0,
+w = 600) are buffered. When the MAC is released, the transmit order must be
+the packets of flow 5, then class 0 in calendar order, then flow 20, whose
+due time lies 100,000 cycles ahead. Flow 10 finishes in buckets 2, 4, 6, 8, 10
+and 12 and flow 11 in the upper half of bucket 4 and in buckets 9 and 14, all
+in zone 0. A descriptor of an unknown flow and one of 40 bytes must then
+leave on the discard stream with reasons `UNKNOWN_FLOW` and `BAD_LENGTH`, and
+`OCCUPANCY`, `STATUS` and the counters of the three classes are read back.
+The run prints each step and each transfer, and ends with `PASS gate` or
+`FAIL gate cycle=N` and the difference.
+
 ## Reference model
 
 `dv/model/sqm_model_pkg.sv` holds the model. It derives every constant from
@@ -346,8 +397,9 @@ that refills within one bucket and restarts from its previous finish, a new
 flow that overtakes a backlogged one only `VISIBLE_LATENCY` slots after its
 admission, a class that restarts under an arrival in the same slot, a full
 discard that falls back past a flow that is not yet visible, a pushout that
-leaves such a flow alone in its class, and the meters and loss weight of one
-interval.
+leaves such a flow alone in its class, restamps and stamps of a waiting
+descriptor on either side of slot j + `WEIGHT_LATENCY` after a weight write,
+and the meters and loss weight of one interval.
 
 The model keeps two lists per bucket and orders a class by zone, bucket and
 half, then by insertion. It applies a flow-table write as section Flow-table
@@ -360,6 +412,13 @@ already applied. Its refusal check therefore also counts a packet of the
 flow removed, or a descriptor of the flow taken off the input queue, in
 slot j. The APB master records the first access-phase cycle and the
 completion cycle of every access (`last_start`, `last_end`).
+
+A stamp does not take its inverse weight from the entry that checked the
+descriptor. The model keeps every accepted flow-table write in a list with
+the slot j + `WEIGHT_LATENCY` from which stamps use it, and a stamp computed
+in slot m takes the weight of the last write listed for slot m or earlier.
+This covers restamps after a departure or a pushout and the stamps of flows
+that become backlogged.
 
 A flow that is not yet visible stays in its bucket list in insertion order,
 and the model skips it when it looks for the class head, so it can overtake
