@@ -129,12 +129,17 @@ module tb_gate;
   task fail(input string message);
     begin
       $display("FAIL gate cycle=%0d %0s", cycle, message);
+      $fflush;
       $fatal(1, "gate-level test failed");
     end
   endtask
 
+  // Flush every line, because the run script pipes the output through tee
   task note(input string message);
-    $display("[cycle %0d] %0s", cycle, message);
+    begin
+      $display("[cycle %0d] %0s", cycle, message);
+      $fflush;
+    end
   endtask
 
   // Count cycles from the first one that samples i_rst_n high
@@ -190,6 +195,7 @@ module tb_gate;
              ));
       $display("[cycle %0d] transmit %0d: handle 0x%05h length %0d flow %0d class %0d", cycle,
                tx_seen, tx_handle, tx_length, tx_flow, tx_class);
+      $fflush;
       tx_seen = tx_seen + 1;
     end
   end
@@ -218,6 +224,7 @@ module tb_gate;
              ));
       $display("[cycle %0d] discard %0d: handle 0x%05h flow %0d reason %0d", cycle, disc_seen,
                disc_handle, disc_flow, disc_reason);
+      $fflush;
       disc_seen = disc_seen + 1;
     end
   end
