@@ -1,6 +1,5 @@
 // Slushy-QM weight writes under load
 
-localparam int unsigned WEIGHT_LATENCY_SLOTS = 2;
 localparam int unsigned WEIGHT_SHIFT = 14;
 localparam int unsigned WEIGHT_SHARE_WINDOW = 800;
 localparam real WEIGHT_SHARE_TOLERANCE = 0.03;
@@ -164,7 +163,7 @@ task automatic weight_deep_change(int unsigned weight);
           ));
 
   // Skip the transmit queue and the head, which keep their finish times
-  while (u_scoreboard.model.slot < weight_slot_of(write_end) + WEIGHT_LATENCY_SLOTS) @(posedge clk);
+  while (u_scoreboard.model.slot < weight_slot_of(write_end) + WEIGHT_LATENCY) @(posedge clk);
   wait_transmits(TX_DEPTH + 4);
   weight_measure("after the write", weight);
 endtask
@@ -290,7 +289,7 @@ task automatic weight_restamp_round(int offset);
                 pulse
             )
             ));
-  expect_new = slot_k >= slot_j + WEIGHT_LATENCY_SLOTS;
+  expect_new = slot_k >= slot_j + WEIGHT_LATENCY;
   drain_all();
   u_scoreboard.keep_log = 0;
   seen_new = weight_position(next_handle) > weight_position(rival_handle);
@@ -354,7 +353,7 @@ task automatic weight_waiting_round(int unsigned offset);
     tb_fail($sformatf(
             "cycle=%0d descriptor of cycle %0d admitted in slot %0d", now_cycle(), transfer, slot_k
             ));
-  expect_new = slot_k >= slot_j + WEIGHT_LATENCY_SLOTS;
+  expect_new = slot_k >= slot_j + WEIGHT_LATENCY;
   drain_all();
   u_scoreboard.keep_log = 0;
   seen_new = weight_position(flow_handle) > weight_position(rival_handle);
