@@ -450,12 +450,25 @@ head packet of a class is the head packet of that flow.
 Earliest due date
 ~~~~~~~~~~~~~~~~~
 
-The EDD key of a class that holds packets is::
+Each class keeps the due times of its packets in a queue in admission order.
+Admission appends the due time of the admitted packet. Every removal from the
+class, by departure or by pushout, takes the oldest due time off the queue,
+whichever packet it removes. The queue therefore holds exactly as many due
+times as the class holds packets, and its oldest entry D can belong to a
+packet that has already left or to a flow that is not yet visible.
 
-   key = clamp(signed32(due - now(k)), -2^30, 2^30 - 1)
+The EDD key of a class that has a head is::
 
-where due is the due time of its head packet. Step 1 picks the class with the
-smallest key, and ties go to the lowest class number.
+   key = clamp(signed32(D - now(k)), -2^30, 2^30 - 1)
+
+Step 1 picks the class with the smallest key, and ties go to the lowest class
+number. The packet that leaves is still the head packet of that class.
+
+The key does not depend on which flow is the head. A key taken from the head
+packet itself would hold a class back whenever its head flow has a short
+queue, and that flow would then take more than its rate share of the class's
+pushouts. With one flow in a class the oldest due time is always that of the
+head packet.
 
 Discards
 --------
@@ -722,7 +735,12 @@ Requests that meet
        V takes the pushed-out finish time, and the waiting flow keeps the
        stamp it was given.
    * - Pushout in slot k and departure in slot k + 1 on one class
-     - Two removals in order. The second takes the next head.
+     - Two removals in order. The second takes the next head, and each
+       retires the oldest due time of the class.
+   * - Departure from a class and admission into it in one slot
+     - The departure retires the oldest due time of the class before the
+       admission appends the new one. When the class held one packet, the
+       key of its next slot is the due time of the admitted packet.
    * - Invalid descriptor and pushout competing for the last discard credit
      - The invalid descriptor of step 2 takes it, and step 3 has none.
    * - Several flows in one half of a bucket

@@ -141,6 +141,9 @@ package sqm_model_pkg;
     int unsigned epoch[MAX_CLASSES];
     int unsigned class_packets[MAX_CLASSES];
 
+    // Due times of each class in admission order, one per buffered packet
+    int unsigned class_due[MAX_CLASSES][$];
+
     // Calendar: bucket lists keyed by class, zone, bucket and half
     int bucket_first[int];
     int bucket_last[int];
@@ -164,7 +167,6 @@ package sqm_model_pkg;
     // Descriptor pool of buffered packets
     int unsigned desc_handle[];
     int unsigned desc_length[];
-    int unsigned desc_due[];
     int unsigned desc_weight[];
     int desc_next[];
     int free_desc[$];
@@ -251,7 +253,6 @@ package sqm_model_pkg;
       left_slot = new[flows];
       desc_handle = new[cells];
       desc_length = new[cells];
-      desc_due = new[cells];
       desc_weight = new[cells];
       desc_next = new[cells];
       reset();
@@ -275,6 +276,7 @@ package sqm_model_pkg;
         zone_cur[c] = 0;
         epoch[c] = 0;
         class_packets[c] = 0;
+        class_due[c].delete();
         meter[c] = 0;
         deficit[c] = 0;
         interval_admits[c] = 0;
@@ -566,6 +568,9 @@ package sqm_model_pkg;
       class_packets[class_id]--;
       free_desc.push_back(desc);
 
+      // Retire the oldest due time of the class, whichever packet left
+      void'(class_due[class_id].pop_front());
+
       // Advance the class virtual time
       fin = finish[flow];
       if (zone_of(class_id, fin) != 32'(zone_cur[class_id]))
@@ -607,13 +612,13 @@ package sqm_model_pkg;
       desc = free_desc.pop_front();
       desc_handle[desc] = entry.handle;
       desc_length[desc] = entry.length;
-      desc_due[desc] = entry.due;
       desc_weight[desc] = entry.weight;
       desc_next[desc] = -1;
       cells = cells_of(entry.length);
       occupancy += cells;
       if (class_is_high(class_id)) high_cells += cells;
       class_packets[class_id]++;
+      class_due[class_id].push_back(entry.due);
       interval_admits[class_id]++;
       admitted[class_id]++;
 
@@ -648,10 +653,8 @@ package sqm_model_pkg;
     endfunction
 
     function longint edd_key(int unsigned class_id, int unsigned now);
-      int flow;
       int signed delta;
-      flow  = head_flow(class_id);
-      delta = int'(desc_due[flow_head[flow]] - now);
+      delta = int'(class_due[class_id][0] - now);
       if (longint'(delta) > KEY_MAX) return KEY_MAX;
       if (longint'(delta) < KEY_MIN) return KEY_MIN;
       return longint'(delta);

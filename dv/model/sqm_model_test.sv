@@ -256,6 +256,27 @@ module sqm_model_test;
     };
     expect_tx("earliest_due_date", order);
 
+    // The key of class 0 is the due time of A, its oldest admission, while its
+    // head is the younger C, so class 0 goes first, then B beats the due time of C
+    $display("case class_due_order");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(12, 32'h84, 16);
+    wr(INIT, 32'h10000, flow_word(1, 0, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 4096));
+    wr(INIT + 2, 32'h10008, flow_word(1, 2, 256));
+    wr(INIT + 3, 32'h1000C, flow_word(1, 0, 256));
+    fillers(2100);
+    enq(2200, 1, 100, 32'hA);
+    enq(2202, 2, 100, 32'hB);
+    enq(2204, 3, 100, 32'hC);
+    mac_open_cycle = 2400;
+    run(3000);
+    order = {
+      32'h100, 32'h101, 32'h102, 32'h103, 32'h104, 32'h105, 32'h106, 32'h107, 32'hC, 32'hB, 32'hA
+    };
+    expect_tx("class_due_order", order);
+
     // Invalid descriptors of every reason
     $display("case invalid");
     events.delete();

@@ -320,7 +320,8 @@ task automatic test_bound_change();  /*verilator no_inline_task*/
   u_fabric.send(flow_c, 64, 32'hC0001);
   wait_cycles(20);
 
-  // New bound, then a packet that becomes the class head
+  // New bound, then a packet that becomes the class head. Class 0 keeps the
+  // due time of A as its key, so C leaves first.
   write_ok(ADDR_DELAY_BOUND + 0, 0);
   wait_cycles(20);
   u_fabric.send(flow_b, 64, 32'hB0000);
@@ -328,18 +329,30 @@ task automatic test_bound_change();  /*verilator no_inline_task*/
   if (u_scoreboard.model.head_flow(0) != int'(flow_b))
     tb_fail($sformatf("cycle=%0d B is not the head of class 0", now_cycle()));
   tb_note($sformatf(
-          "cycle %0d: due of A %0d, of C %0d, of B %0d",
+          "cycle %0d: key due of class 0 %0d, of class 2 %0d",
           now_cycle(),
-          u_scoreboard.model.desc_due[u_scoreboard.model.flow_head[flow_a]],
-          u_scoreboard.model.desc_due[u_scoreboard.model.flow_head[flow_c]],
-          u_scoreboard.model.desc_due[u_scoreboard.model.flow_head[flow_b]]
+          u_scoreboard.model.class_due[0][0],
+          u_scoreboard.model.class_due[2][0]
           ));
   u_mac.hold = 0;
   while (u_scoreboard.tx_log.size() < 13) @(posedge clk);
-  expected = {32'hB0000, 32'hC0000, 32'hC0001, 32'hA0000, 32'hA0001};
+  expected = {32'hC0000, 32'hC0001, 32'hB0000, 32'hA0000, 32'hA0001};
   seen = u_scoreboard.tx_log[8:12];
   tb_note({"order:", handle_list(seen)});
   if (seen != expected) tb_fail({"order after the bound change differs:", handle_list(seen)});
+
+  // Send C before B into empty classes, so that only the new bound puts B first
+  drain_all();
+  use_tx_credits(flow_filler);
+  u_fabric.send(flow_c, 64, 32'hC0002);
+  u_fabric.send(flow_b, 64, 32'hB0001);
+  wait_cycles(40);
+  u_mac.hold = 0;
+  while (u_scoreboard.tx_log.size() < 23) @(posedge clk);
+  expected = {32'hB0001, 32'hC0002};
+  seen = u_scoreboard.tx_log[21:22];
+  tb_note({"order of later packets:", handle_list(seen)});
+  if (seen != expected) tb_fail({"later packets ignore the new bound:", handle_list(seen)});
   u_scoreboard.keep_log = 0;
   finish_test();
 endtask

@@ -340,10 +340,11 @@ removal per slot fails when the measured slots hold fewer.
 the specification and the four build parameters. `dv/model/sqm_model_test.sv`
 runs it alone on directed cases whose results were worked out by hand:
 fair queueing within one class, arrival order with the MAC always ready,
-earliest due date across classes with a tie, invalid descriptors of every
-reason, full discards with a fallback, a single threshold discard, a flow
-that refills within one bucket and restarts from its previous finish, a new
-flow that overtakes a backlogged one only `VISIBLE_LATENCY` slots after its
+earliest due date across classes with a tie, a class whose key is the due
+time of its oldest admission while a younger flow is its head, invalid
+descriptors of every reason, full discards with a fallback, a single
+threshold discard, a flow that refills within one bucket and restarts from
+its previous finish, a new flow that overtakes a backlogged one only `VISIBLE_LATENCY` slots after its
 admission, a class that restarts under an arrival in the same slot, a full
 discard that falls back past a flow that is not yet visible, a pushout that
 leaves such a flow alone in its class, and the meters and loss weight of one
