@@ -49,25 +49,44 @@ Design
   ``a_walker_idle``), not proved. ``walker_contention`` passes seeds 201 to
   320 at the minimum size with 20,000 packets. Other sizes and longer runs of
   that test have not been run.
-* Pushouts of a class are not shared among its flows in proportion to their
-  rates, which the requirement wants within 5 %. Every flow gets its
-  weight's share of removals (transmits and pushouts together), but the
-  split between the two is skewed. In ``make loss`` the worst flow of every
-  point misses its rate share by 52 % to 478 %. The runs match the reference
-  model packet for packet, so the behaviour follows the specification. The
-  likely cause, inferred from the per-flow counts and not traced, is that
-  EDD sends a class when its head packet is the oldest, so a flow with a
-  short queue holds the head while its class waits and takes more of the
-  class's pushouts.
+* The EDD key of a class is now the oldest due time of its admissions (see
+  Earliest due date in ``doc/interface.rst``). The RTL still takes the key
+  from the head packet, so every top-level run with two or more backlogged
+  flows in one class mismatches the reference model, and ``make loss`` has
+  not been rerun with the new key. The ``make loss`` figures below were
+  measured on the RTL with the old key.
+* Pushouts of a class were not shared among its flows in proportion to their
+  rates, which the requirement wants within 5 %. In ``make loss`` the worst
+  flow of every point missed its rate share by 52 % to 478 %. A model-only
+  trace with three flows at rates 1:2:4 in each of two low-priority classes
+  showed the cause. A flow whose queue is short for its rate has a young
+  head packet, so while it was the head its class lost the EDD choice to
+  older heads, and the pushouts of the class fell on it. With one class
+  alone the shares were fair. The new key does not depend on the head flow.
+  What remains is the spread of which removals of a flow are pushouts. A
+  flow whose removals are pushed out with probability q has a relative spread
+  of about sqrt((1 - q) / d) after d discards, which is 6.7 % at d = 200 and
+  q = 0.1 (a high-priority class at target 8). The 5 % figure is therefore
+  expected to be missed on some flows with a few hundred discards, whichever
+  key is used.
 * With 4 delay classes the loss rates of the classes of one loss priority
   spread by more than the 10 % that the requirement allows at three points
   of ``make loss`` (16.9 % and 11.5 % at target 128 and mix 3, and at mix 0.3
-  15.8 % at target 8 and 13.8 % at target 128). The cause has not been traced.
-* At target 128 and mix 1, which the bound allows, the loss-rate ratio reaches
-  42.3 with 2 delay classes and 91.2 with 4. The low-priority classes must
-  lose 128 of every 129 packets there, so they are often without a head when
-  a full discard wants low priority, and the discard falls back to high
-  priority.
+  15.8 % at target 8 and 13.8 % at target 128). Model-only runs of the mix
+  0.3 points gave the same spread with both keys. At mixes of 0.5 and below
+  the window closes within about one load-meter interval, while the deficits
+  follow meters that average about four intervals, so the spread is that of
+  the offered counts in the window. The target 128, mix 3 point was not
+  reproduced in the model-only runs.
+* At target 128 and mix 1, which the bound allows, the loss-rate ratio
+  reached 42.3 with 2 delay classes and 91.2 with 4. With the old key the
+  low-priority classes won the EDD choice often enough to drain, so full
+  discards that wanted low priority often found no low-priority packet
+  buffered at all, or only flows that were not yet visible, and fell back
+  to high priority. A rule that lets such a discard wait for a hidden flow
+  was tried in the model and changed nothing measurable, so the fallback rule
+  is unchanged. With the new key the model-only run of this point reached the
+  target without a fallback.
 * ``sqm_calendar.sv`` (about 630 lines that are neither blank nor comments)
   and ``sqm_top.sv`` (about 690) are longer than the 600 lines of logic after
   which a module is split.
@@ -84,12 +103,14 @@ Verification
   above that bound (2.86, 4 and 10). They run and report the ratio that they
   reach against the requirement's figure.
 * The ``make loss`` points that fail a check are listed in
-  ``dv/tests/cases/known_failures.txt`` with the check. The regression runs
-  one of them (``min loss_ratio 1``) with every check and a second point
-  without the flow-share check, so that it still guards the loss ratio, the
-  class spread and the loss weight. The flow-share check is made for every
-  flow with 200 or more pushouts, where the sampling spread alone is about
-  7 % of the share.
+  ``dv/tests/cases/known_failures.txt`` with the check, from the last run on
+  the RTL with the old key. The regression runs one point with every check at
+  2 delay classes (``min loss_ratio 1``) and one at 4 (``flows_max
+  loss_ratio 3``), and a second point at 2 delay classes without the
+  flow-share check, so that it still guards the loss ratio, the class spread
+  and the loss weight. ``flows_max loss_ratio 3`` is new and has not run on
+  any RTL. The flow-share check is made for every flow with 200 or more
+  pushouts, and each run prints the discards of its worst flow.
 * The departure unit testbench plays the admission unit, so it never sends
   an invalid descriptor, a threshold pushout or a candidate that waits for
   room. It runs one build of 8 classes with 1,024 buckets per zone and one of

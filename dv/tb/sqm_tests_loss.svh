@@ -216,9 +216,11 @@ task automatic test_loss_ratio();  /*verilator no_inline_task*/
       "LOSS %s measured=%0.3f bound=%0.2f ratio=%s spread_low=%0.4f spread_high=%0.4f %s", point,
       measured, bound, verdict, spread_low, spread_high,
       $sformatf(
-          "flow_error=%0.4f flows_checked=%0d lw_checks=%0d lw_error=%0.3e overload=%0.4f cycles=%0d",
-          share_worst, checked, loss_weight_checks, loss_weight_worst, loss_checker.overload(),
-          loss_checker.stop_cycle - loss_checker.start_cycle));
+          "flow_error=%0.4f flow_discards=%0d flows_checked=%0d lw_checks=%0d lw_error=%0.3e %s",
+          share_worst, (worst < 0) ? 0 : loss_checker.flow_discarded[worst], checked,
+          loss_weight_checks, loss_weight_worst,
+          $sformatf("overload=%0.4f cycles=%0d", loss_checker.overload(),
+                    loss_checker.stop_cycle - loss_checker.start_cycle)));
 
   // Acceptance of the point
   if (verdict == "fail")
@@ -232,10 +234,11 @@ task automatic test_loss_ratio();  /*verilator no_inline_task*/
             ));
   if (share_check && share_worst > LOSS_SHARE_TOLERANCE)
     tb_fail($sformatf(
-            "%s flow %0d discard share off its rate share by %0.4f, expected within 0.05",
+            "%s flow %0d discard share off its rate share by %0.4f with %0d discards, expected within 0.05",
             point,
             loss_checker.flow_id[worst],
-            share_worst
+            share_worst,
+            loss_checker.flow_discarded[worst]
             ));
   if (loss_weight_checks < warmup)
     tb_fail($sformatf("%s only %0d loss weight checks", point, loss_weight_checks));
