@@ -467,8 +467,8 @@ number. The packet that leaves is still the head packet of that class.
 The key does not depend on which flow is the head. A key taken from the head
 packet itself would hold a class back whenever its head flow has a short
 queue, and that flow would then take more than its rate share of the class's
-pushouts. With one flow in a class the oldest due time is always that of the
-head packet.
+pushouts. When a single flow has fed a class since the class last emptied,
+the oldest due time is that of the head packet.
 
 Discards
 --------

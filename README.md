@@ -173,8 +173,10 @@ The requirement allows 5 %, 10 % and 5 %. At every load that was checked,
 `LOSS_WEIGHT` equalled the reference model's value and lay within 1.6e-5 of
 the formula computed in double precision from the meters read over APB. The
 grid below was run on the RTL before the head window fix of
-`walker_contention` and was not run again after it. The two points of the
-grid that `make test` runs pass or fail as the grid did.
+`walker_contention` and was not run again after it. It was also run before
+the EDD key of a class became the oldest due time of its admissions, and the
+RTL does not implement that key yet. The two `min` points of the grid that
+`make test` runs pass or fail as the grid did.
 
 | Target | Mix | Delay classes | Ratio measured | Bound | Ratio check | Class spread, low / high | Worst flow share error | Loss weight loads checked | Run |
 |---|---|---|---|---|---|---|---|---|---|
