@@ -37,6 +37,9 @@ Units
    * - ``sqm_departure_fetch``
      - walker fetches and calendar searches, descriptor data of fetched
        entries, next finish times of fetched entries and appends
+   * - ``sqm_due_queue``
+     - due times of each class in admission order, oldest due time of each
+       class after the slot
    * - ``sqm_departure_apply``
      - phase-B effects of the slot: removal, restamp, admission, stamps of
        new flows, table writes of the flow state, descriptors and links,
@@ -95,17 +98,67 @@ from ``S(k + 1)`` on.
 Earliest due date
 -----------------
 
-In phase B of slot k - 1, ``sqm_edd`` forms the key
-``clamp(signed32(due - now(k)), -2^30, 2^30 - 1)`` of every head that can
-stand in slot k: the held head and the entry behind it of each class, and the
-two inserts of the cycle. ``sqm_head_window`` tells which of them stands at
-its head after the cycle, and the chosen key is registered. The clamp needs
-only the two top bits of the difference. ``now(k)`` is the counter's value in
-the next cycle, which ``sqm_top`` decodes from the APB access, so a counter
-write that completes in phase B is already in the keys. In phase A, 28 comparators (at
-eight classes) compare every pair of registered keys, the lower class number
-winning a tie, and a class wins when it beats every other class with a
-visible head.
+``sqm_due_queue`` keeps the due times of each class in admission order. The
+oldest entry and the entry behind it are registers of the class, and every
+later entry is held in the due link table. A word of that table is addressed
+by the node of one entry and holds the node and due time of the entry behind
+it. An admission into a class that holds entries therefore writes only the
+word of the class's tail.
+
+Nodes are numbered like descriptors but are not descriptors. A removal
+retires the oldest entry of its class, which can belong to a packet other
+than the one that leaves. That packet can still be buffered, and the
+descriptor of the packet that leaves is free for reuse while its due time is
+still queued. The queue therefore has its own nodes. An admission takes the
+node that a removal of the same slot frees, otherwise a node not used since
+reset (a counter), otherwise the head of the free-node list. A removal
+without an admission returns its node to that list. The list sees at most one
+operation per slot, and reset empties every queue without a sweep.
+
+The removal and the admission of slot k are registered at the end of its
+phase A, so phase B of slot k applies both to the queues:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class before the slot
+     - Removal only
+     - Admission only
+     - Both
+   * - no entry
+     -
+     - oldest takes the admission
+     -
+   * - one entry
+     - empty
+     - second takes the admission
+     - oldest takes the admission
+   * - two entries
+     - oldest takes the second
+     - link write at the tail
+     - oldest takes the second, second takes the admission, link write
+   * - three or more
+     - oldest takes the second, link read of the second's node
+     - link write at the tail
+     - oldest takes the second, link read, link write
+
+The link read returns in phase A of slot k + 1 and refills the second entry
+before phase B of slot k + 1, where the next removal of the class can need
+it. The read and the write of one phase B never address one word, because
+the read targets a node ahead of the tail of its class.
+
+In phase B of slot k - 1, ``sqm_due_queue`` selects the oldest due time D of
+each class after that slot, from the oldest entry, the second entry or the
+admitted due time. The select uses the registered decision only. ``sqm_edd``
+forms the key ``clamp(signed32(D - now(k)), -2^30, 2^30 - 1)`` of every class
+and registers it, together with the flag from ``sqm_head_window`` that the
+class has a head in slot k. The path is one 3:1 select, one 32-bit subtract
+and the clamp, which needs only the two top bits of the difference.
+``now(k)`` is the counter's value in the next cycle, which ``sqm_top``
+decodes from the APB access, so a counter write that completes in phase B is
+already in the keys. In phase A, 28 comparators (at eight classes) compare
+every pair of registered keys, the lower class number winning a tie, and a
+class wins when it beats every other class with a visible head.
 
 Stamps of new flows
 -------------------
@@ -332,7 +385,9 @@ Tables
 
 Each table is one ``sqm_ram_1r1w`` and serves one read and one write per
 cycle, so two reads and two writes per slot. Sizes are given for the default
-build.
+build. The due link and free-node tables sit in ``sqm_due_queue``, which
+never reads a word in the cycle that writes it, so they need no forwarding.
+The others sit in ``sqm_queue_mem``.
 
 .. list-table::
    :header-rows: 1
@@ -373,6 +428,14 @@ build.
    * - free list
      - position
      - free descriptor numbers
+     - 14
+   * - due link
+     - node
+     - node and due time of the next entry of the class
+     - 46
+   * - free nodes
+     - position
+     - free node numbers
      - 14
    * - timing queue entry
      - flow
@@ -432,6 +495,12 @@ halves add no reads or writes to the port budget below.
      - packet after the next one of a fetched entry
      - admission append, removal clear
    * - free list
+     - admission allocate
+     - removal return
+   * - due link
+     - refill of the second entry
+     - admission append
+   * - free nodes
      - admission allocate
      - removal return
    * - timing queue entry

@@ -20,6 +20,7 @@ module sqm_departure_heads
     input logic   i_zone        [NUM_CLASSES],
     input logic   i_zone_after  [NUM_CLASSES],
     input logic   i_zone_flip   [NUM_CLASSES],
+    input due_t   i_oldest_due  [NUM_CLASSES],
 
     // Admission and the removal decision
     input  adm_cand_t                       i_cand,
@@ -133,9 +134,6 @@ module sqm_departure_heads
   logic                               insert_valid       [NUM_CLASSES] [2];
   logic                               head_valid_next    [NUM_CLASSES];
   logic          [               3:0] head_source        [NUM_CLASSES];
-  due_t                               head_due           [NUM_CLASSES];
-  due_t                               second_due         [NUM_CLASSES];
-  due_t                               insert_due         [          2];
   logic                               key_valid          [NUM_CLASSES];
   logic          [WINDOW_COUNT_W-1:0] window_count       [NUM_CLASSES];
   finish_t                            second_finish      [NUM_CLASSES];
@@ -211,7 +209,6 @@ module sqm_departure_heads
         .o_head            (o_head[c]),
         .o_head_valid_next (head_valid_next[c]),
         .o_head_source     (head_source[c]),
-        .o_second_due      (second_due[c]),
         .o_second_finish   (second_finish[c]),
         .o_count           (window_count[c])
     );
@@ -278,15 +275,6 @@ module sqm_departure_heads
   assign o_merge_position = merge_position_r;
 
   // Choose the departure by earliest due date
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      head_due[c] = o_head[c].due;
-    end
-    for (int n = 0; n < 2; n++) begin
-      insert_due[n] = i_insert_entry[n].due;
-    end
-  end
-
   sqm_edd #(
       .NUM_CLASSES(NUM_CLASSES)
   ) u_edd (
@@ -294,10 +282,7 @@ module sqm_departure_heads
       .i_rst_n          (i_rst_n),
       .i_load           (i_phase_b),
       .i_head_valid_next(head_valid_next),
-      .i_head_source    (head_source),
-      .i_head_due       (head_due),
-      .i_second_due     (second_due),
-      .i_insert_due     (insert_due),
+      .i_oldest_due     (i_oldest_due),
       .i_now_next       (i_cycle_next),
       .o_head_valid     (key_valid),
       .o_valid          (edd_valid),

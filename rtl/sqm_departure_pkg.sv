@@ -40,6 +40,12 @@ package sqm_departure_pkg;
     desc_id_t head;
   } tq_entry_t;
 
+  // Due queue link, naming the next entry of the class and carrying its due time
+  typedef struct packed {
+    desc_id_t node;
+    due_t     due;
+  } due_link_t;
+
   // Calendar position of a finish time, in the order of zone, bucket and half
   typedef struct packed {
     logic    zone;

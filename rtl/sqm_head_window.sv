@@ -70,7 +70,6 @@ module sqm_head_window
     output window_entry_t               o_head,
     output logic                        o_head_valid_next,
     output logic          [        3:0] o_head_source,
-    output due_t                        o_second_due,
     output finish_t                     o_second_finish,
     output logic          [COUNT_W-1:0] o_count
 );
@@ -317,7 +316,6 @@ module sqm_head_window
 
   assign o_head_valid = (count != '0) && entries_r[0].ready;
   assign o_head = entries_r[0];
-  assign o_second_due = entries_r[1].due;
   assign o_second_finish = entries_r[1].finish;
   assign o_count = count;
 
