@@ -41,12 +41,14 @@ Design
   ``a_walker_idle``), not proved. ``walker_contention`` passes seeds 201 to
   320 at the minimum size with 20,000 packets. Other sizes and longer runs of
   that test have not been run.
-* The EDD key of a class is now the oldest due time of its admissions (see
-  Earliest due date in ``doc/interface.rst``). The RTL still takes the key
-  from the head packet, so every top-level run with two or more backlogged
-  flows in one class mismatches the reference model, and ``make loss`` has
-  not been rerun with the new key. The ``make loss`` figures below were
-  measured on the RTL with the old key.
+* ``make loss`` has not been rerun since the EDD key of a class became the
+  oldest due time of its admissions (see Earliest due date in
+  ``doc/interface.rst``). The ``make loss`` figures below were measured on
+  the RTL that took the key from the head packet.
+* The descriptor table and every head window entry still carry the due time
+  of each packet (32 bits in each of 16,384 descriptor words and in each
+  entry), although the EDD key no longer reads it. The due link table holds
+  the same values again.
 * Pushouts of a class were not shared among its flows in proportion to their
   rates, which the requirement wants within 5 %. In ``make loss`` the worst
   flow of every point missed its rate share by 52 % to 478 %. A model-only
@@ -100,8 +102,10 @@ Verification
   2 delay classes (``min loss_ratio 1``) and one at 4 (``flows_max
   loss_ratio 3``), and a second point at 2 delay classes without the
   flow-share check, so that it still guards the loss ratio, the class spread
-  and the loss weight. ``flows_max loss_ratio 3`` is new and has not run on
-  any RTL. The flow-share check is made for every flow with 200 or more
+  and the loss weight. With the new key in the RTL, ``min loss_ratio 1``
+  still fails the flow-share check, by 6.4 % on a flow with 372 discards
+  (279 % with the old key), and its line gives that figure. ``flows_max
+  loss_ratio 3`` is new and has not run on any RTL. The flow-share check is made for every flow with 200 or more
   pushouts, and each run prints the discards of its worst flow.
 * The departure unit testbench plays the admission unit, so it never sends
   an invalid descriptor, a threshold pushout or a candidate that waits for
