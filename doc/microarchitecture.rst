@@ -131,8 +131,8 @@ phase A, so phase B of slot k applies both to the queues:
      -
    * - one entry
      - empty
-     - second takes the admission
-     - oldest takes the admission
+     - second takes the admission, link write
+     - oldest takes the admission, link write
    * - two entries
      - oldest takes the second
      - link write at the tail
@@ -144,8 +144,9 @@ phase A, so phase B of slot k applies both to the queues:
 
 The link read returns in phase A of slot k + 1 and refills the second entry
 before phase B of slot k + 1, where the next removal of the class can need
-it. The read and the write of one phase B never address one word, because
-the read targets a node ahead of the tail of its class.
+it. The word of the oldest node is written when the class holds one entry
+but is never read. The read and the write of one phase B never address one
+word, because the read targets a node ahead of the tail of its class.
 
 In phase B of slot k - 1, ``sqm_due_queue`` selects the oldest due time D of
 each class after that slot, from the oldest entry, the second entry or the

@@ -108,7 +108,7 @@ machine, on the RTL of this repository unless the line says otherwise.
 |---|---|---|
 | Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 124 runs: 123 pass, 1 known failure (the `loss_ratio` point listed in `dv/tests/cases/known_failures.txt`) | `make test` |
 | Unit tests of the calendar and the loss calibration, conservation assertions in simulation | 6, 4 and 10 runs pass | `make test` |
-| Departure unit test against its own model, 15 cases on 8 classes with 1,024 buckets per zone and 4 classes with 4,096, one removal per slot where a case claims it | 37 runs pass | `make test` (`dv/unit/departure/run.sh`) |
+| Departure unit test against its own model, 16 cases on 8 classes with 1,024 buckets per zone and 4 classes with 4,096, one removal per slot where a case claims it | 39 runs pass | `make test` (`dv/unit/departure/run.sh`) |
 | Removals per slot, one backlogged flow of 64-byte packets, MAC always ready | 1.0000 (10,000 in 20,000 cycles), both builds | `make test` (`lone_flow_rate`) |
 | Removals per slot, one flow per bucket in every class | 1.0000, both builds | `make test` (`one_flow_per_bucket`) |
 | Enqueues and departures per cycle, 64-byte packets offered every two cycles, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (one every 2.5804 cycles, 148.81 Mpps), 11,247 pushouts, both builds | `make test` (`rate_pushout`) |
@@ -178,9 +178,10 @@ The requirement allows 5 %, 10 % and 5 %. At every load that was checked,
 the formula computed in double precision from the meters read over APB. The
 grid below was run on the RTL before the head window fix of
 `walker_contention` and was not run again after it. It was also run before
-the EDD key of a class became the oldest due time of its admissions, and the
-RTL does not implement that key yet. The two `min` points of the grid that
-`make test` runs pass or fail as the grid did.
+the EDD key of a class became the oldest due time of its admissions. On the
+RTL with that key, the `min` point at target 8 and mix 1.4 that `make test`
+runs gives a worst flow share error of 6.4 % (372 discards), and the point at
+target 32 and mix 2.0 passes.
 
 | Target | Mix | Delay classes | Ratio measured | Bound | Ratio check | Class spread, low / high | Worst flow share error | Loss weight loads checked | Run |
 |---|---|---|---|---|---|---|---|---|---|
