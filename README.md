@@ -185,8 +185,11 @@ The requirement allows 5 %, 10 % and 5 %. At every load that was checked,
 `LOSS_WEIGHT` equalled the reference model's value and lay within 1.6e-5 of
 the formula computed in double precision from the meters read over APB. The
 grid below was run on the RTL before the head window fix of
-`walker_contention` and was not run again after it. The two points of the
-grid that `make test` runs pass or fail as the grid did.
+`walker_contention` and was not run again after it. It was also run before
+the EDD key of a class became the oldest due time of its admissions. On the
+RTL with that key, the `min` point at target 8 and mix 1.4 that `make test`
+runs gives a worst flow share error of 6.4 % (372 discards), and the point at
+target 32 and mix 2.0 passes.
 
 | Target | Mix | Delay classes | Ratio measured | Bound | Ratio check | Class spread, low / high | Worst flow share error | Loss weight loads checked | Run |
 |---|---|---|---|---|---|---|---|---|---|
