@@ -156,7 +156,6 @@ module sqm_departure_heads
   finish_t                            append_base        [NUM_CLASSES];
   logic                               insert_valid       [NUM_CLASSES] [2];
   logic                               head_valid_next    [NUM_CLASSES];
-  logic          [               3:0] head_source        [NUM_CLASSES];
   logic                               key_valid          [NUM_CLASSES];
   logic          [WINDOW_COUNT_W-1:0] window_count       [NUM_CLASSES];
 
@@ -230,7 +229,6 @@ module sqm_departure_heads
         .o_head_valid      (o_head_valid[c]),
         .o_head            (o_head[c]),
         .o_head_valid_next (head_valid_next[c]),
-        .o_head_source     (head_source[c]),
         .o_count           (window_count[c])
     );
     assign o_head_visible[c] = key_valid[c];
