@@ -5,9 +5,11 @@ The plan was reviewed before design work by reviewers who had no part in it,
 and again later from the plan and the requirements alone. Each row is a case
 that broke the plan, with its fix and the test or run that covers it. Where
 the last column says that a run or measurement is not built, that part of
-the case has no test yet. Rows R22 to R28 come from a review of the calendar
-without probe ports, made from its section of the microarchitecture, the
-table ports and the requirements.
+the case has no test yet. Rows R22 to R28 and R30 come from a review of the
+calendar without probe ports, made from its section of the microarchitecture,
+the table ports and the requirements. Rows R32 to R36 come from a review of
+the class due queue, made from the changed specification and the
+requirements.
 
 .. list-table::
    :header-rows: 1
@@ -345,3 +347,76 @@ table ports and the requirements.
      - Departure unit cases ``restamp_insert`` (8 classes, 1,024 flows) and
        ``random`` seed 4, which failed before the fix, and every run of the
        minimum build.
+   * - R30
+     - A flow stamped into the current zone while the only visible flow of
+       its class lies in the other zone is skipped as a head until it is
+       visible. The removal of the visible flow then flips the current zone,
+       and the waiting flow falls behind every stamp of the next zone. With a
+       bucket shift of 20, a flow of inverse weight 100,000 and a new flow of
+       weight 256, the new flow waited for 9 packets of the other, about nine
+       times the fairness bound.
+     - medium
+     - Open. Holding the class while its current zone holds only flows that
+       are not yet visible would prevent it, but the hold needs the zone of a
+       new stamp in the slot after its admission, and the stamp is formed
+       only in that slot's phase B. Forming the stamp for the three possible
+       virtual times a slot earlier would allow it.
+     - ``zone_hold`` builds the case from the ports and checks the fairness
+       bound on every departure. It is listed as a known failure.
+   * - R31
+     - Found by tracing ``make loss``, not by a review. The EDD key was the
+       due time of the class head. A flow with a short queue has a young head,
+       so its class lost the EDD choice while that flow was its head, and the
+       class's pushouts fell on it. Flow shares of the discards missed their
+       rate shares by 52 % to 478 %, and at target 128 and mix 1 the loss
+       ratio stopped at 42.3 and 91.2 because the low classes drained and the
+       discards fell back to high priority.
+     - high
+     - The key of a class is the oldest due time in a queue of its due times
+       in admission order. Every removal retires the oldest entry, whichever
+       packet leaves, so the key no longer depends on which flow is the head.
+     - ``class_due_order`` (model test, hand-computed order), ``bound_change``,
+       ``loss_ratio`` lines of the regression at 2 and 4 delay classes, and
+       ``make loss``.
+   * - R32
+     - With the class key, the head of one class can leave after the head of
+       another class that is due earlier. Flows g (due 30,100) and f (due
+       30,200) share class 2, f is the head and leaves first, and the key of
+       class 2 becomes 30,200 although g's packet is due at 30,100, so a
+       class 4 packet due at 30,150 leaves before it.
+     - high
+     - Kept, because the key taken from the head packet is what steers the
+       pushouts of R31 onto single flows. The specification states that the
+       key can be earlier or later than the due time of the head packet, and
+       the known issues list the departure from a key taken from the head.
+     - ``class_due_order``.
+   * - R33
+     - The specification gave the key of the slot after a departure and an
+       admission into a class of one packet as the admitted packet's due
+       time, although the admitted flow is not yet visible and the class has
+       no head in that slot.
+     - medium
+     - The row now says that the class has no head until the admitted flow is
+       visible, and that its key is then the admitted packet's due time.
+     - ``restart_arrival`` and every top-level run against the model.
+   * - R34
+     - Reset did not say that the due-time queues are emptied.
+     - low
+     - Reset and initialization now says so.
+     - ``reset`` and ``reset_first_cycle`` against the model.
+   * - R35
+     - A lower delay bound reaches the key of a class only after the due times
+       admitted before the write have been retired, so the class can wait
+       behind an old due time while its head packets are overdue.
+     - low
+     - Kept and stated in the row for bound writes, because stored due times
+       are kept under either key.
+     - ``bound_change``.
+   * - R36
+     - The oldest due time can belong to a packet that has left, so it cannot
+       be kept in the descriptor that the departure frees.
+     - medium
+     - The due times live in a table of their own (``sqm_due_queue``), with a
+       link and a free list, and the two oldest entries of each class in
+       registers.
+     - Every top-level run against the model, the departure unit test.

@@ -488,7 +488,9 @@ The key does not depend on which flow is the head. A key taken from the head
 packet itself would hold a class back whenever its head flow has a short
 queue, and that flow would then take more than its rate share of the class's
 pushouts. When a single flow has fed a class since the class last emptied,
-the oldest due time is that of the head packet.
+the oldest due time is that of the head packet. Otherwise the key can be
+earlier or later than the due time of the head packet, so a head can leave
+after the head of another class that is due earlier.
 
 Discards
 --------
@@ -573,8 +575,8 @@ low, ``o_enq_ready``, ``o_tx_valid``, ``o_disc_valid`` and ``o_pready`` are
 low, so no port takes a transfer. The APB master must hold ``i_psel`` low
 while ``i_rst_n`` is low, so the setup phase of the first access can fall in
 cycle 0 at the earliest. Packets buffered before a reset are
-forgotten, and so are the entries of the transmit and discard queues. The
-environment resets the packet buffer manager with the block.
+forgotten, and so are the entries of the transmit and discard queues and
+the due-time queues of the classes. The environment resets the packet buffer manager with the block.
 
 During the sweep (cycles 0 to ``INIT_CYCLES - 1``) register accesses complete
 normally and flow-table accesses wait. After it, the status bit ``INIT_DONE``
@@ -759,8 +761,9 @@ Requests that meet
        retires the oldest due time of the class.
    * - Departure from a class and admission into it in one slot
      - The departure retires the oldest due time of the class before the
-       admission appends the new one. When the class held one packet, the
-       key of its next slot is the due time of the admitted packet.
+       admission appends the new one. When the class held one packet, it
+       has no head until the admitted packet's flow is visible, and its key
+       is then the due time of the admitted packet.
    * - Invalid descriptor and pushout competing for the last discard credit
      - The invalid descriptor of step 2 takes it, and step 3 has none.
    * - Several flows in one half of a bucket
@@ -787,7 +790,8 @@ Requests that meet
      - Refused with ``o_pslverr``, as for a flow that holds packets.
    * - Delay bound write while the class holds packets
      - Applies to packets transferred after the write. Stored due times are
-       kept.
+       kept, so a lower bound reaches the key of the class only when the
+       due times admitted before the write have been retired.
    * - Reads of counters and status
      - A read returns the value at the end of the slot before the access
        completes, or at most one slot later. The order is free within that

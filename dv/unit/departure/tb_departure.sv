@@ -69,7 +69,7 @@ module tb_departure
   due_t                                    cycle_next;
   logic                                    jump_pending;
   due_t                                    jump_value;
-  shift_t                                  bucket_shift         [NUM_CLASSES];
+  shift_t                                  bucket_shift             [NUM_CLASSES];
 
   // Unit outputs seen by the checks
   logic                                    init_done;
@@ -77,7 +77,7 @@ module tb_departure
   logic                                    phase_a;
   logic                                    phase_b;
   logic            [      NUM_CLASSES-1:0] head_visible;
-  cells_t                                  head_cells           [NUM_CLASSES];
+  cells_t                                  head_cells               [NUM_CLASSES];
   logic                                    tx_credit;
   logic                                    step1_valid;
   logic            [      NUM_CLASSES-1:0] step1_onehot;
@@ -116,10 +116,10 @@ module tb_departure
   logic                                    vt_step3_empty;
   class_id_t                               vt_removed_class;
   epoch_t                                  vt_removed_epoch;
-  logic                                    vt_zone              [NUM_CLASSES];
-  logic                                    vt_zone_after        [NUM_CLASSES];
-  logic                                    vt_zone_flip         [NUM_CLASSES];
-  finish_t                                 vt_virtual           [NUM_CLASSES];
+  logic                                    vt_zone                  [NUM_CLASSES];
+  logic                                    vt_zone_after            [NUM_CLASSES];
+  logic                                    vt_zone_flip             [NUM_CLASSES];
+  finish_t                                 vt_virtual               [NUM_CLASSES];
 
   // Queue memory
   flow_cfg_t                               lookup_cfg;
@@ -195,19 +195,19 @@ module tb_departure
   class_id_t                               last_wr_class;
   position_t                               last_wr_position;
   flow_id_t                                last_wr_data;
-  logic                                    list_rd_en           [          2];
-  flow_id_t                                list_rd_flow         [          2];
-  flow_list_t                              list_rd_data         [          2];
+  logic                                    list_rd_en               [          2];
+  flow_id_t                                list_rd_flow             [          2];
+  flow_list_t                              list_rd_data             [          2];
   logic                                    list_wr_en;
   flow_id_t                                list_wr_flow;
   flow_list_t                              list_wr_data;
 
   // Calendar
-  logic                                    set_valid            [          2];
-  class_id_t                               set_class            [          2];
-  logic                                    set_zone             [          2];
-  logic            [         BUCKET_W-1:0] set_bucket           [          2];
-  logic                                    set_half             [          2];
+  logic                                    set_valid                [          2];
+  class_id_t                               set_class                [          2];
+  logic                                    set_zone                 [          2];
+  logic            [         BUCKET_W-1:0] set_bucket               [          2];
+  logic                                    set_half                 [          2];
   logic                                    clear_valid;
   class_id_t                               clear_class;
   logic                                    clear_zone;
@@ -230,12 +230,12 @@ module tb_departure
 
   // Testbench state
   departure_model                          model;
-  request_t                                requests             [          $];
-  expected_t                               expected_tx          [          $];
-  expected_t                               expected_pushout     [          $];
-  longint unsigned                         transfer_cycles      [          $];
-  int unsigned                             flow_class_cfg       [  NUM_FLOWS];
-  int unsigned                             class_shift          [NUM_CLASSES];
+  request_t                                requests                 [          $];
+  expected_t                               expected_tx              [          $];
+  expected_t                               expected_pushout         [          $];
+  longint unsigned                         transfer_cycles          [          $];
+  int unsigned                             flow_class_cfg           [  NUM_FLOWS];
+  int unsigned                             class_shift              [NUM_CLASSES];
   longint unsigned                         cycle_index;
   int unsigned                             departures;
   int unsigned                             returned_credits;
@@ -264,6 +264,9 @@ module tb_departure
   longint                                  first_removal_slot;
   longint                                  last_removal_slot;
   int unsigned                             window_removals;
+  int unsigned                             lister_half_inserts;
+  int unsigned                             late_lister_half_inserts;
+  int unsigned                             late_lister_stamps;
   bit                                      measure_rate;
 
   assign phase_a = init_done && !slot_phase;
@@ -895,6 +898,24 @@ module tb_departure
     end
   end
 
+  // Count the inserts of class 0 that land in the bucket half that its walker lists next
+  always @(posedge clk) begin
+    if (u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_1.i_inserting &&
+        u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_1.i_walk.lister_valid &&
+        u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_1.i_walk.lister.same[1]) begin
+      lister_half_inserts++;
+      if (u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_1.i_walk.lister_late) begin
+        late_lister_half_inserts++;
+      end
+    end
+    if (u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_0.i_inserting &&
+        u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_0.i_walk.lister_valid &&
+        u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_0.i_walk.lister_late &&
+        u_departure.u_heads.g_window[0].u_window.u_plan.u_insert_0.i_walk.lister.same[0]) begin
+      late_lister_stamps++;
+    end
+  end
+
   // Case steps, each made at the falling edge
 
   task automatic wait_slots(int unsigned count);
@@ -933,15 +954,18 @@ module tb_departure
   endtask
 
   task automatic start_case(string name);
-    case_name          = name;
-    case_errors        = 0;
-    case_removals      = 0;
-    case_pushouts      = 0;
-    window_removals    = 0;
-    measure_rate       = 1'b0;
-    allow_half         = 1'b0;
-    first_removal_slot = 0;
-    last_removal_slot  = 0;
+    case_name                = name;
+    lister_half_inserts      = 0;
+    late_lister_half_inserts = 0;
+    late_lister_stamps       = 0;
+    case_errors              = 0;
+    case_removals            = 0;
+    case_pushouts            = 0;
+    window_removals          = 0;
+    measure_rate             = 1'b0;
+    allow_half               = 1'b0;
+    first_removal_slot       = 0;
+    last_removal_slot        = 0;
     $display("case %s: start", name);
     reset_unit();
   endtask
