@@ -9,6 +9,8 @@ the case has no test yet. Rows R22 to R28 and R30 come from a review of the
 calendar without probe ports, made from its section of the microarchitecture,
 the table ports and the requirements. Rows R32 to R36 come from a review of
 the class due queue, made from the changed specification and the
+requirements. Rows R37 to R39 come from a review of the weight rule, made from
+the changed specification, its section of the microarchitecture and the
 requirements.
 
 .. list-table::
@@ -420,3 +422,34 @@ requirements.
        link and a free list, and the two oldest entries of each class in
        registers.
      - Every top-level run against the model, the departure unit test.
+   * - R37
+     - The weight rule said that the new weight first shows in the stamp of
+       the packet behind the head, but a head removed in slot j + 1 restamps
+       its next packet with the old weight, and a flow that becomes backlogged
+       in slot j + 2 takes the new weight in its own stamp. The constant's
+       row counted from the slot in which the write takes effect, which a
+       reader can take as slot j - 1.
+     - low
+     - The rule names the first stamp computed in slot j + 2 or later, and
+       the constant counts from the slot whose second cycle completes the
+       write.
+     - ``weight_backlog`` (restamp and waiting rounds at slots j + 1 and
+       j + 2), ``waiting_weight_change``.
+   * - R38
+     - The microarchitecture gave five cycles between two flow-table writes
+       for one refresh at a time, but a refresh takes six.
+     - low
+     - Writes are at least three slots apart, and a refresh ends in the phase
+       B of slot j + 2. The text now says so.
+     - ``flow_table_load`` (a write every 1,000 cycles under load). No test
+       places two writes three slots apart.
+   * - R39
+     - It was not stated where the products of an entry fetched after a
+       weight write come from, so a removal in slot j + 1 could use the new
+       weight or one in slot j + 2 the old one.
+     - open
+     - A fetch reads the weight in phase A of its slot s, the entry can first
+       be removed in slot s + 2, and a fetch in flight at the write takes the
+       new weight (microarchitecture, Weight writes).
+     - Not aimed by a test. ``weight_backlog`` writes only to flows whose
+       entries are held.

@@ -89,8 +89,9 @@ The constants below are fixed for every build.
        slot in which the flow can be a class head
    * - ``WEIGHT_LATENCY``
      - 2
-     - slots from the slot in which a weight write takes effect to the first
-       slot whose stamps use the new inverse weight
+     - slots from slot j, where a weight write completes in cycle
+       ``S(j) + 1``, to the first slot whose stamps use the new inverse
+       weight
 
 Ports
 -----
@@ -384,11 +385,11 @@ earlier. This holds for every packet of the flow, whether it was buffered,
 next in line behind the head or still waiting in the input queue when the
 write took effect.
 
-A finish time that has been computed is never changed. The head packet of a
-flow keeps its finish time, and the new weight first shows in the stamp of
-the packet behind it. For example, let the head of a flow have finish time F
-and its next packet length L, and let the write change w to w' between slots
-j - 1 and j. If the head is removed in slot j + 1, the next packet is stamped
+A finish time that has been computed is never changed, so the new weight
+first shows in the first stamp of the flow computed in slot j + 2 or later.
+For example, let the head of a flow have finish time F and its next packet
+length L, and let the write change w to w' between slots j - 1 and j. If the
+head is removed in slot j or j + 1, the next packet is stamped
 ``F + L * w``. If it is removed in slot j + 2 or later, the next packet is
 stamped ``F + L * w'``.
 

@@ -813,7 +813,8 @@ A removal in slot j + 1 restamps with the old products, as the specification
 requires, and the refresh then overwrites the next finish time that it left.
 Each refreshed value is matched to the entry by flow and descriptor, so a
 value for a packet that has left the entry is dropped. Two flow-table writes
-are at least five cycles apart, so one refresh runs at a time.
+are at least three slots apart, and a refresh ends in the phase B of slot
+j + 2, so the next one starts after it and one refresh runs at a time.
 
 The walker fetches entries in schedule order. It follows the timing queue
 link of the last fetched flow while that flow is not the last of its list,
