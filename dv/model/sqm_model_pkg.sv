@@ -294,6 +294,7 @@ package sqm_model_pkg;
         pushed_out[c] = 0;
         discard_disabled[c] = 0;
         discard_length[c] = 0;
+        hold_slot[c] = -1;
       end
       for (int f = 0; f < num_flows; f++) begin
         cfg_enable[f] = 0;
@@ -316,6 +317,7 @@ package sqm_model_pkg;
       weight_writes.delete();
       bucket_first.delete();
       bucket_last.delete();
+      stat_zone_hold = 0;
       free_desc.delete();
       for (int d = 0; d < num_cells; d++) free_desc.push_back(d);
       occupancy = 0;
@@ -501,15 +503,21 @@ package sqm_model_pkg;
       return longint'(slot) >= visible_slot[flow];
     endfunction
 
+    // Slot in which each class last met the case of design review R30, and how often
+    longint hold_slot[MAX_CLASSES];
+    int unsigned stat_zone_hold;
+
     // First visible flow of a class in zone order, with its bucket and the flow ahead of it
     function int find_head(int unsigned class_id, output int key, output int ahead);
       int base;
       int flow;
       bit seen;
+      bit current_busy;
       key   = -1;
       ahead = -1;
       if (class_packets[class_id] == 0) return -1;
       seen = 0;
+      current_busy = 0;
       for (int pass = 0; pass < 2; pass++) begin
         base = int'(class_id * 4 * buckets + ((zone_cur[class_id] ^ pass[0]) ? 2 * buckets : 0));
         key  = first_key_from(base);
@@ -518,12 +526,20 @@ package sqm_model_pkg;
           ahead = -1;
           flow  = bucket_first[key];
           while (flow >= 0) begin
-            if (flow_visible(flow)) return flow;
+            if (flow_visible(flow)) begin
+              // Note a head in the other zone while the current zone holds only hidden flows
+              if (current_busy) begin
+                if (hold_slot[class_id] != longint'(slot)) stat_zone_hold++;
+                hold_slot[class_id] = slot;
+              end
+              return flow;
+            end
             ahead = flow;
             flow  = (bucket_last[key] == flow) ? -1 : bucket_link[flow];
           end
           key = first_key_from(key + 1);
         end
+        current_busy = seen;
       end
       if (!seen)
         error_text = $sformatf(

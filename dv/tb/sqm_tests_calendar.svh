@@ -361,6 +361,6 @@ task automatic run_calendar_test(string name);
     "bucket_clear_search": test_bucket_clear_search();
     "walker_contention": test_walker_contention();
     "own_tail_refill": test_own_tail_refill();
-    default: tb_fail("unknown test");
+    default: run_zone_test(name);
   endcase
 endtask

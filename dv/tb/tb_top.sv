@@ -208,6 +208,7 @@ module tb_top
   `include "sqm_tests_loss.svh"
   `include "sqm_tests_sched.svh"
   `include "sqm_tests_calendar.svh"
+  `include "sqm_tests_zone.svh"
   `include "sqm_tests_header.svh"
   `include "sqm_tests_reset.svh"
 
