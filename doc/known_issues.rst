@@ -38,9 +38,10 @@ Design
   The testbench checks the wider range.
 * The walker's ability to keep every class head in its window at one removal
   per slot is shown by tests and two assertions (``a_head_present`` and
-  ``a_walker_idle``), not proved. ``walker_contention`` passes seeds 201 to
-  320 at the minimum size with 20,000 packets. Other sizes and longer runs of
-  that test have not been run.
+  ``a_walker_idle``), not proved. ``make walker-seeds`` names 1,000 seeds of
+  ``walker_contention`` at the minimum build and 100 at the default build.
+  All of them were run on this RTL and pass. Longer runs of that test have
+  not been run.
 * Pushouts of a class are not shared among its flows in proportion to their
   rates, which the requirement wants within 5 %. Every flow gets its
   weight's share of removals (transmits and pushouts together), but the

@@ -130,6 +130,7 @@ as before) and its `default` lines of `lone_flow_rate`, `lone_flow_pushout`,
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types, flow entries written through its field macros | 84 registers (default) and 48 (minimum), every value and access type as the header gives | `make test` (`register_header`) |
 | Completion of an access whose setup phase is cycle 0 after a reset under traffic, 8 resets per run, both builds | register read or write in cycle 1, flow-table read or write in cycle `INIT_CYCLES` + 3, a descriptor valid from cycle 0 transferred in cycle `INIT_CYCLES` | `make test` (`reset_first_cycle`) |
 | Exact schedule at the default build: the 20 acceptance seeds, each with three resets under traffic and 200,000 packets after the last (about 300,000 in all), inverse weights from 1/256 to above 100,000, random MAC stalls | all 20 pass, 0 mismatches, 642 to 1,255 s a seed. The 10 further seeds of the list without resets were not run | `make long` (the 20 reset lines of `dv/tests/cases/long.txt`, split over two runs of `dv/run_regress.sh`) |
+| Walker under contention, every class with many flows a bucket or more apart, 300 % load of 64-byte packets, frequent MAC stalls and pushouts, 20,000 packets a seed, every transfer compared with the model | target: all 1,000 seeds of the minimum build and all 100 of the default build pass. 1,000 of 1,000 seeds (1001 to 2000) pass at the minimum build, 1 to 8 s a seed, and 100 of 100 (1001 to 1100) at the default build, 9 to 23 s a seed | `make walker-seeds` (the seeds of `dv/tests/cases/walker_seeds.txt`, run on the binaries of the regression builds with two jobs) |
 | Mixed parameter ends, every transfer and register read compared with the model: `flows_max` (16,384 flows, 2,048 cells, 4 delay classes, 1,024 buckets) and `cells_max` (1,024 flows, 16,384 cells, 2 delay classes, 4,096 buckets) | 16 of 16 pass, 8 runs on each build, on the RTL before the head window fix of `walker_contention`, the split of the head window and the departure, the merged first-set search and the simpler meter and loss weight reads | `make long` (`dv/tests/cases/params.txt`), run alone with `dv/run_regress.sh` |
 
 
