@@ -62,6 +62,7 @@ The ports, the slot order and the registers are specified in
 | `make coverage` | line, branch and cover-point report from the data that `make test` left, which it runs first if a source is newer |
 | `make mutants` | runs each deliberate one-line fault of `dv/mutants/mutants.tsv` on a copy against the test that its row names |
 | `make long` | the acceptance runs of the exact schedule, 20 seeds with resets under traffic and 10 more without, and the runs of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds, which put the flow and cell counts at opposite ends (outside CI) |
+| `make walker-seeds` | `walker_contention` on the seed ranges of `dv/tests/cases/walker_seeds.txt`, 1,000 seeds at the minimum build and 100 at the default build (outside CI, `WALKER_SEEDS_MAX` limits the seeds per build) |
 | `make loss` | the loss-ratio grid at two-to-one overload, 2 and 4 delay classes (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of the default build with the OpenROAD flow (outside CI) |
 
