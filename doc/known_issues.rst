@@ -105,7 +105,9 @@ Verification
   and the loss weight. With the new key in the RTL, ``min loss_ratio 1``
   still fails the flow-share check, by 6.4 % on a flow with 372 discards
   (279 % with the old key), and its line gives that figure. ``flows_max
-  loss_ratio 3`` is new and has not run on any RTL. The flow-share check is made for every flow with 200 or more
+  loss_ratio 3`` fails the same check by 5.4 % on a flow with 225 discards,
+  while its loss ratio (7.91) and class spreads (5.8 % low, 1.9 % high) are
+  within their limits. The flow-share check is made for every flow with 200 or more
   pushouts, and each run prints the discards of its worst flow.
 * The departure unit testbench plays the admission unit, so it never sends
   an invalid descriptor, a threshold pushout or a candidate that waits for
@@ -149,6 +151,14 @@ Verification
   first packets that leave the block. k-induction does not converge. Full
   discards are not reached at that size, because the full mark lies below
   zero cells.
+* On the RTL with the class due queues, the departure unit test (39 runs),
+  every ``min`` line of the regression (67 pass, ``min loss_ratio 1`` a
+  known failure), ``flows_max loss_ratio 3`` and 13 ``default`` lines
+  (``bound_change``, the scheduling tests, ``one_class``, ``all_classes 5``,
+  ``overload 1``, ``reset 1`` and ``due_wrap 1``) were run on plain builds.
+  The other ``default`` lines, the coverage builds of ``make test``, ``make
+  formal``, ``make mutants``, ``make long`` and ``make loss`` were not run on
+  it, and the figures below that name ``this RTL`` predate it.
 * ``make long`` was run on this RTL for its 20 acceptance seeds (all pass).
   The 16 lines of ``dv/tests/cases/params.txt`` last ran (all pass) on the
   RTL before the head window fix of ``walker_contention``, the split of the

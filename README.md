@@ -102,7 +102,9 @@ about 11 minutes of CPU time) and the mutant copies.
 ## Measured results
 
 Each figure names the make target that measured it. All were run on this
-machine, on the RTL of this repository unless the line says otherwise.
+machine, on the RTL of this repository unless the line says otherwise. The
+EDD key was then moved to the class due queues (`sqm_due_queue`), and only
+the runs that the known issues list were repeated on that RTL.
 
 | Result | Figure | Target |
 |---|---|---|
