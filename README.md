@@ -146,13 +146,20 @@ the current RTL, with the walker's grants formed by all-pairs compares. With
 the serial chain that they replace, the same run gave 4,971 cells, +343.2 ps
 into registers, +1,433.8 ps from register to register and -706.8 ps into
 outputs (from the held counts to the search tag). The
+`sqm_edd` and `sqm_due_queue` rows are the RTL with the class due queues.
+Before them, `sqm_edd` formed four keys per class and gave 9,838 cells,
++809.3 ps into registers, +2,288.6 ps from register to register and +728.6 ps
+into outputs. The worst `sqm_due_queue` output path starts at `i_phase_b`,
+which is a register in the block, and its paths from registers reach
+`o_oldest_next` with +988.1 ps. The
 `sqm_head_window` row is the whole window before it was split into
 `sqm_head_window`, `sqm_head_window_plan` and `sqm_head_window_insert` and
 before the walker fix of `walker_contention`.
 
 | Unit | Cells | Into registers (ps) | Register to register (ps) | Into outputs (ps) |
 |---|---|---|---|---|
-| `sqm_edd` | 9,838 | +809.3 | +2,288.6 | +728.6 |
+| `sqm_edd` | 5,875 | +857.5 | +2,324.5 | +761.9 |
+| `sqm_due_queue` | 5,698 and 2 RAMs | +1,068.1 | +2,037.4 | +41.5 |
 | `sqm_admission` | 11,927 | +555.5 | +1,494.4 | -198.4 |
 | `sqm_loss_calib` | 24,812 | +897.2 | +1,672.0 | +39.5 |
 | `sqm_virtual_time` | 7,751 | +559.1 | +1,626.1 | -423.2 |
