@@ -141,12 +141,12 @@ Verification
 * The calendar without probe ports (a flow list table for empty lists, and
   the links of the inserts a cycle later) came after the figures above. On
   it, the calendar unit test (6 runs), ``make formal-calendar``, the
-  departure unit test (37 runs), ``make lint``, ``make elab`` and all 69
-  ``min`` lines of ``dv/tests/cases/regress.txt`` were run, with
-  ``dv/run_regress.sh`` on plain builds. They pass, except the known
-  ``loss_ratio`` line. The ``default`` lines, ``make long``, the lines of
-  ``params.txt``, ``make coverage``, ``make mutants`` and the conservation
-  proofs were not run on it.
+  departure unit test (37 runs), ``make lint``, ``make elab`` and all 125
+  lines of ``dv/tests/cases/regress.txt`` (69 ``min``, 56 ``default``) were
+  run, with ``dv/run_regress.sh`` on plain builds. They pass, except the
+  known ``loss_ratio`` line. ``make long``, the lines of ``params.txt``,
+  ``make coverage``, ``make mutants`` and the conservation proofs were not
+  run on it.
 
 Sign-off
 --------
