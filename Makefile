@@ -40,15 +40,18 @@ REGRESSION := COVERAGE=1 dv/run_regress.sh $(REGRESS_LISTS)
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
-# Proofs, one target each
-FORMAL_PROOFS = $(sort $(wildcard formal/*/*.sby))
-FORMAL_TARGETS = $(patsubst %.sby,formal-%,$(notdir $(FORMAL_PROOFS)))
+# Proofs, one target each, with the deep runs kept out of make formal
+FORMAL_ALL = $(sort $(wildcard formal/*/*.sby))
+FORMAL_DEEP = $(filter %_deep.sby,$(FORMAL_ALL))
+FORMAL_PROOFS = $(filter-out %_deep.sby,$(FORMAL_ALL))
+FORMAL_TARGETS = $(patsubst %.sby,formal-%,$(notdir $(FORMAL_ALL)))
+FORMAL_DEEP_TARGETS = $(patsubst %.sby,formal-%,$(notdir $(FORMAL_DEEP)))
 
-.PHONY: help lint elab test long formal coverage mutants synth check-filelist check-unit-tests \
+.PHONY: help lint elab test long formal formal-deep coverage mutants synth check-filelist check-unit-tests \
 	$(LINT_VERILATOR) $(LINT_SLANG) lint-format $(FORMAL_TARGETS)
 
 help:
-	@echo "Targets: lint elab test long formal coverage mutants synth"
+	@echo "Targets: lint elab test long formal formal-deep coverage mutants synth"
 
 check-filelist:
 	@test -f $(FILELIST) || { echo "FAIL: missing $(FILELIST)"; exit 1; }
@@ -114,12 +117,17 @@ loss: check-filelist
 	BUILD_DIR=$(BUILD_DIR)/loss RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/loss_grid.txt
 
 # Run every proof, each in its own folder
-formal: $(FORMAL_TARGETS)
+formal: $(patsubst %.sby,formal-%,$(notdir $(FORMAL_PROOFS)))
 	@test -n "$(FORMAL_PROOFS)" || { echo "FAIL: no proof under formal/"; exit 1; }
 	@echo "PASS: formal"
 
+# Deep bounded proofs and their cover runs (outside CI)
+formal-deep: $(FORMAL_DEEP_TARGETS)
+	@test -n "$(FORMAL_DEEP)" || { echo "FAIL: no deep proof under formal/"; exit 1; }
+	@echo "PASS: formal-deep"
+
 $(FORMAL_TARGETS): formal-%:
-	@proof=$(filter %/$*.sby,$(FORMAL_PROOFS)); \
+	@proof=$(filter %/$*.sby,$(FORMAL_ALL)); \
 	echo "cd $$(dirname $$proof) && sby -f -d $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby"; \
 	if (cd $$(dirname $$proof) && sby -f -d $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby >/dev/null); then \
 	  echo "PASS: $*"; \

@@ -46,9 +46,20 @@ Design
   The testbench checks the wider range.
 * The walker's ability to keep every class head in its window at one removal
   per slot is shown by tests and two assertions (``a_head_present`` and
-  ``a_walker_idle``), not proved. ``walker_contention`` passes seeds 201 to
-  320 at the minimum size with 20,000 packets. Other sizes and longer runs of
-  that test have not been run.
+  ``a_walker_idle``), and proved for a short bound only. ``walker_contention``
+  passes seeds 201 to 320 at the minimum size with 20,000 packets. Other sizes
+  and longer runs of that test have not been run. ``make formal`` proves
+  ``a_head_present`` at the smallest size for 33 steps, which ends one slot
+  after the first departure that leaves its class a packet, before the check
+  of the slot that follows it. Within that bound a class holds one flow at
+  most, so contention for the walker, a full window and pushouts are not
+  reached.
+* The RTL does not check ``NUM_CELLS`` against the full mark. Below 135 cells
+  the full mark lies under the 63 cells that a length can give, and the
+  admission's prepared full compare (``occupancy > FULL_MARK - cells``) wraps.
+  Below 108 cells this changes the full decision for legal packets, and at
+  80 cells ``a_prepared`` fires in simulation. The shipped range starts at
+  2,048 cells, where the compare is exact.
 * Pushouts of a class are not shared among its flows in proportion to their
   rates, which the requirement wants within 5 %. Every flow gets its
   weight's share of removals (transmits and pushouts together), but the
@@ -128,10 +139,18 @@ Verification
   baselines also run the calendar, departure and loss-calibration unit tests
   a second time beside ``make test``. A run on all eight cores was not
   measured on this release, only one on six (27 minutes).
-* The conservation proof is bounded at 34 cycles, which reaches only the
-  first packets that leave the block. k-induction does not converge. Full
-  discards are not reached at that size, because the full mark lies below
-  zero cells.
+* The conservation proof in ``make formal`` is bounded at 34 steps, which
+  reaches only the first packets that leave the block. k-induction does not
+  converge. No pushout, class restart by a pushout, departure and pushout in
+  consecutive slots or full discard lies within the bound. A discard runs
+  only in a slot without a departure, so the 8 transmit credits must be spent
+  first, which puts the first pushout near step 50 at 16 cells. A full
+  discard needs at least 135 cells (see Design), where the sweep alone takes
+  136 cycles and simulation of the harness puts the earliest of these events
+  at steps 168 to 171. ``make formal-deep`` asks for 175 steps at 136 cells
+  and a cover run from step 165. Neither has run to the end. A cover run
+  from step 170 gave no answer after 32 minutes and bmc3 was stopped after 9
+  frames, both on a machine loaded near 30 on 8 cores.
 * ``make long`` was run on this RTL for its 20 acceptance seeds (all pass).
   The 16 lines of ``dv/tests/cases/params.txt`` last ran (all pass) on the
   RTL before the head window fix of ``walker_contention``, the split of the

@@ -3,15 +3,15 @@
 module conservation_proof
   import sqm_pkg::*;
 #(
-    parameter  int unsigned NUM_FLOWS         = 16,
-    parameter  int unsigned NUM_CELLS         = 16,
-    parameter  int unsigned NUM_DELAY_CLASSES = 1,
-    parameter  int unsigned BUCKETS_PER_ZONE  = 64,
+    parameter int unsigned NUM_FLOWS         = 16,
+    parameter int unsigned NUM_CELLS         = 16,
+    parameter int unsigned NUM_DELAY_CLASSES = 1,
+    parameter int unsigned BUCKETS_PER_ZONE  = 64,
     // The testbench drives the reset in simulation.
     /* verilator lint_off UNUSEDPARAM */
-    parameter  int unsigned RESET_CYCLES      = 1,
+    parameter int unsigned RESET_CYCLES      = 1,
     /* verilator lint_on UNUSEDPARAM */
-    localparam int unsigned CONFIG_FLOWS      = 2
+    parameter int unsigned CONFIG_FLOWS      = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +31,7 @@ module conservation_proof
 
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned SUM_W = 16;
-  localparam int unsigned STEP_W = 3;
+  localparam int unsigned STEP_W = $clog2(CONFIG_FLOWS + 3);
   localparam logic [WEIGHT_W-1:0] WEIGHT_BASE = WEIGHT_W'(256);
 
   typedef logic [COUNT_W-1:0] count_t;
@@ -364,6 +364,58 @@ module conservation_proof
       assert (!(tx_held_r && !(tx_valid && (tx_handle == tx_handle_r))));
       assert (!(disc_held_r && !(disc_valid && (disc_handle == disc_handle_r) &&
           (disc_reason == disc_reason_r))));
+    end
+  end
+
+  // Removals of the slots, seen at the virtual time unit
+  // Its step ports are the only place where a slot's departure and pushout
+  // and the restart of an emptied class show, so they are read by name.
+  logic      phase_b;
+  logic      departure;
+  logic      pushout;
+  class_id_t departure_class;
+  class_id_t pushout_class;
+  logic      pushout_empties;
+  logic      departure_seen_r;
+  logic      pushout_seen_r;
+  class_id_t departure_class_r;
+  class_id_t pushout_class_r;
+
+  assign phase_b = u_top.u_virtual_time.i_phase_b;
+  assign departure = phase_b && u_top.u_virtual_time.i_step1_valid;
+  assign pushout = phase_b && u_top.u_virtual_time.i_step3_valid;
+  assign departure_class = u_top.u_virtual_time.i_step1_class;
+  assign pushout_class = u_top.u_virtual_time.i_step3_class;
+  assign pushout_empties = pushout && u_top.u_virtual_time.i_step3_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      departure_seen_r <= 1'b0;
+      pushout_seen_r   <= 1'b0;
+    end else if (phase_b) begin
+      departure_seen_r <= departure;
+      pushout_seen_r   <= pushout;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase_b) begin
+      departure_class_r <= departure_class;
+      pushout_class_r   <= pushout_class;
+    end
+  end
+
+  // Reach a pushout, a full discard, a restart by pushout and removals in
+  // consecutive slots of one class
+  always_comb begin
+    if (rst_n) begin
+      c_pushout : cover (pushout_fire);
+      c_full_discard : cover (disc_fire && (disc_reason == 3'(REASON_PUSHOUT_FULL)));
+      c_restart_by_pushout : cover (pushout_empties);
+      c_departure_after_pushout :
+      cover (departure && pushout_seen_r && (departure_class == pushout_class_r));
+      c_pushout_after_departure :
+      cover (pushout && departure_seen_r && (pushout_class == departure_class_r));
     end
   end
 

@@ -22,6 +22,16 @@ to 4096 buckets per zone). Note that the full mark `NUM_CELLS - 72` wraps
 below 72 cells, so a full discard is never due at this size. Pushouts in the
 proof come from the threshold only.
 
+The deep runs (`conservation_deep.sby` and `conservation_cover_deep.sby`)
+use `NUM_CELLS = 136`, which puts the full mark at 64 cells. The admission
+prepares its full compare as `occupancy > FULL_MARK - cells` of the next
+descriptor, which wraps when a descriptor has more cells than the full mark.
+Lengths of up to 16,383 bytes give up to 63 cells, so 135 cells is the
+smallest count at which the compare holds for every descriptor. At 80 cells
+the design's own `a_prepared` fires in simulation once a descriptor of more
+than 8 cells waits. The queue memory sweeps `NUM_CELLS` entries after reset,
+so traffic starts at step 139 instead of 19.
+
 Memories stay memories in the SMT model. No part of the design is cut out or
 replaced.
 
@@ -53,19 +63,48 @@ descriptors can arrive while the flow writes wait for the sweep to end.
 | Output handshakes | transmit and discard valid stay high with a stable handle until the transfer |
 
 Because the watched handles are free, the two watched-handle properties hold
-for every handle and every pair of handles. The proof properties are
+for every handle and every pair of handles.
+
+## Cover points
+
+The harness covers the removals that the bound must reach. The slot events
+are read at the step ports of `u_top.u_virtual_time`, because no port of the
+block shows which slot removed a packet or whether its class emptied. The
+occupancy check reads `u_top.u_admission.occupancy_r`. No other internal
+name is used.
+
+| Cover | Event |
+| --- | --- |
+| `c_pushout` | a pushout (full or threshold) is transferred on the discard stream |
+| `c_full_discard` | a pushout at the full mark is transferred |
+| `c_restart_by_pushout` | a pushout removes the last packet of its class, which restarts |
+| `c_departure_after_pushout` | a pushout in one slot and a departure in the next, on one class |
+| `c_pushout_after_departure` | a departure in one slot and a pushout in the next, on one class |
+
+A discard runs only in a slot without a departure, and a slot departs while
+a transmit credit is left and a class has a visible head. Every pushout
+therefore comes after the 8 transmit credits are spent with `i_tx_ready` low,
+so at least 9 packets must be accepted first. In 3,000 random runs of the
+harness in Verilator at 136 cells (traffic from step 139) the earliest steps
+were 168 for a restart by pushout and for a pushout after a departure, 170
+for a departure after a pushout and 171 for a pushout and a full discard at
+the discard port. The same chain puts the first pushout near step 50 at 16
+cells. The proof properties are
 immediate assertions, as Yosys takes them. The same properties are written
 as concurrent assertions in the `else` branch of the `FORMAL` block for
 simulation.
 
 ## Running
 
-You run both proofs with `make formal`, or one at a time:
+You run the proofs of CI with `make formal`, and the deep runs at 136 cells
+with `make formal-deep` (outside CI), or one at a time:
 
 ```
 cd formal/conservation
 sby -f -d ../../build/formal/conservation conservation.sby
 sby -f -d ../../build/formal/conservation_short_reset conservation_short_reset.sby
+sby -f -d ../../build/formal/conservation_deep conservation_deep.sby
+sby -f -d ../../build/formal/conservation_cover_deep conservation_cover_deep.sby
 ```
 
 The concurrent assertions run in Verilator with random stimulus from
@@ -87,6 +126,12 @@ and checks that every accepted handle left and that `occupancy` is 0. Seeds
 | `conservation_short_reset.sby` | 1 cycle | 24 steps, fails at step 21 (cycle 20) | 2 min 50 s | fail |
 | `run_sim.sh`, seeds 1 to 8 | 3 cycles | 20,000 cycles each | 36 s with the build | pass |
 | `run_sim.sh`, seeds 9 and 10 | 1 cycle | seed 9 stops at the first reset, seed 10 at the reset under traffic (cycle 10,000) | | fail |
+| cover run at 136 cells (smtbmc, bitwuzla), `skip 170`, depth 180 | 3 cycles | steps 0 to 169 unrolled without a check, then the covers at step 170 | 32 min, 14 min of CPU | no result, the solver ended without an answer at step 170 |
+| bmc3 at 136 cells, depth 190 | 3 cycles | 9 frames done | 23 min | stopped, no result |
+
+The committed deep files ask for 175 steps, and the cover run checks from
+step 165, which takes in the earliest steps of every cover seen in
+simulation. Neither has been run in that form.
 
 The deep proof ran alone on one core, and the others shared the machine.
 Step 33 alone takes about 3 minutes, and each later step takes longer, so
@@ -119,10 +164,20 @@ accepted. In simulation the design's own `a_product_phase` assertion fires
 in the first cycle after the same reset (seeds 9 and 10). The walker and prefetch
 multipliers in `sqm_virtual_time` have the same unreset valid pipe.
 
+The deep runs were made on a machine whose load stayed near 30 on 8 cores,
+with 22 of its 23 GB in use. Neither run reached the depth of the covers, so
+no pushout, full discard or restart is covered by a proof yet. The bmc3 row
+is `yosys-abc` run by hand on an AIGER model of the same harness and size,
+because the first `sby` run stopped on constant `x` bits in the model.
+`conservation_deep.sby` replaces them before the AIGER step, and it has not
+run to the end.
+
 ## Limits
 
 - The bound covers the sweep and the first few packets only. See the depth
-  in the results table.
+  in the results table. No pushout, full discard or restart by pushout lies
+  within it, because each needs the 8 transmit credits spent first (see
+  Cover points).
 - The equality of accepted descriptors with buffered plus departed ones needs
   the contents of the input, transmit and discard queues, which the ports do
   not show. The proof checks the bound on `occupancy` instead, and the
