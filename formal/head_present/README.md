@@ -47,9 +47,13 @@ conservation harness.
 cd formal/head_present
 sby -f -d ../../build/formal/head_present head_present.sby
 sby -f -d ../../build/formal/head_present_cover head_present_cover.sby
+sby -f -d ../../build/formal/head_present_deep head_present_deep.sby
 ```
 
-Both run in `make formal`.
+The first two run in `make formal`. `head_present_deep.sby` adds one step,
+which takes in the check after the departure of step 32, and runs in
+`make formal-deep` (outside CI) because that step alone takes several
+minutes.
 
 ## Results
 
