@@ -49,11 +49,12 @@ Design
   ``a_walker_idle``), and proved for a short bound only. ``walker_contention``
   passes seeds 201 to 320 at the minimum size with 20,000 packets. Other sizes
   and longer runs of that test have not been run. ``make formal`` proves
-  ``a_head_present`` at the smallest size for 33 steps, which ends one slot
-  after the first departure that leaves its class a packet, before the check
-  of the slot that follows it. Within that bound a class holds one flow at
-  most, so contention for the walker, a full window and pushouts are not
-  reached.
+  ``a_head_present`` at the smallest size for 34 steps, which takes in the
+  slot after the first departure that leaves its class a packet.
+  ``make formal-deep`` proves it for 60 steps on bmc3, but its cover run has
+  not shown what that depth reaches. The proof configures two flows, so
+  contention for the walker and a full window are out of its reach at any
+  depth.
 * The RTL does not check ``NUM_CELLS`` against the full mark. Below 135 cells
   the full mark lies under the 63 cells that a length can give, and the
   admission's prepared full compare (``occupancy > FULL_MARK - cells``) wraps.
@@ -144,13 +145,15 @@ Verification
   converge. No pushout, class restart by a pushout, departure and pushout in
   consecutive slots or full discard lies within the bound. A discard runs
   only in a slot without a departure, so the 8 transmit credits must be spent
-  first, which puts the first pushout near step 50 at 16 cells. A full
-  discard needs at least 135 cells (see Design), where the sweep alone takes
-  136 cycles and simulation of the harness puts the earliest of these events
-  at steps 168 to 171. ``make formal-deep`` asks for 175 steps at 136 cells
-  and a cover run from step 165. Neither has run to the end. A cover run
-  from step 170 gave no answer after 32 minutes and bmc3 was stopped after 9
-  frames, both on a machine loaded near 30 on 8 cores.
+  first, which puts these events near step 50 at 16 cells. A full discard
+  needs at least 135 cells (see Design), where the sweep alone takes 136
+  cycles and simulation of the harness puts the earliest of the events at
+  steps 168 to 171. ``make formal-deep`` asks for 56 steps at 16 cells and
+  175 at 136 cells, each with a cover run. None of them has run to the end.
+  At 16 cells bmc3 reported no failure in frames 0 to 32 and was stopped in
+  frame 33, and the cover run gave no answer at step 50 after 7 minutes. At
+  136 cells bmc3 was stopped after frame 9 and the cover run gave no answer
+  at step 170 after 32 minutes.
 * ``make long`` was run on this RTL for its 20 acceptance seeds (all pass).
   The 16 lines of ``dv/tests/cases/params.txt`` last ran (all pass) on the
   RTL before the head window fix of ``walker_contention``, the split of the

@@ -1,7 +1,7 @@
-# Bounded proof of 33 steps: a three-cycle reset, the sweep of 16 cycles and 14 cycles of traffic
+# Bounded proof of 34 steps: a three-cycle reset, the sweep of 16 cycles and 15 cycles of traffic
 [options]
 mode bmc
-depth 33
+depth 34
 
 [engines]
 smtbmc --nopresat bitwuzla

@@ -11,6 +11,7 @@ smtbmc bitwuzla
 read_slang -D SYNTHESIS -D FORMAL --top head_present_proof -F sqm.f conservation_proof.sv head_present_proof.sv
 prep -top head_present_proof
 chformal -remove -assert -cover a:src=*conservation_proof.sv*
+chformal -remove -cover c:c_two_flows c:c_pushout_with_next
 
 [files]
 ../../rtl/sqm.f

@@ -1,15 +1,21 @@
-# Bounded proof of 34 steps, one more than make formal, to check the slot after the first departure that leaves a packet
+# Bounded proof of 60 steps: a three-cycle reset, the sweep of 16 cycles and 41 cycles of traffic
 [options]
 mode bmc
-depth 34
+depth 60
 
 [engines]
-smtbmc --nopresat bitwuzla
+abc bmc3
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL --top head_present_proof -F sqm.f conservation_proof.sv head_present_proof.sv
 prep -top head_present_proof
 chformal -remove -assert -cover a:src=*conservation_proof.sv*
+memory_nordff
+memory_map -formal
+techmap
+opt -fast
+setundef -undriven -anyseq
+setundef -anyseq
 
 [files]
 ../../rtl/sqm.f

@@ -80,12 +80,15 @@ module head_present_proof
     end
   end
 
-  // Reach a departure that leaves its class a packet
+  // Reach a departure that leaves its class a packet, two flows in one class
+  // and a pushout that leaves its class a packet
   assign removal_with_next = u_proof.departure && !u_proof.u_top.u_virtual_time.i_step1_empty;
 
   always_comb begin
     if (rst_n) begin
       c_removal_with_next : cover (removal_with_next);
+      c_two_flows : cover (phase_a && (u_proof.u_top.u_departure.u_heads.i_class_count[0] > 15'd1));
+      c_pushout_with_next : cover (u_proof.pushout && !u_proof.u_top.u_virtual_time.i_step3_empty);
     end
   end
 

@@ -59,7 +59,7 @@ The ports, the slot order and the registers are specified in
 | `make elab` | Yosys reads the default build and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | unit tests and the top-level regression against the reference model, on builds with coverage |
 | `make formal` | SymbiYosys proofs of the calendar search, of conservation and of class head presence, one target per proof (`make formal-calendar`) |
-| `make formal-deep` | the deeper bounded proofs: conservation and its cover run at 136 cells, deep enough for pushouts and full discards, and head presence one step past `make formal` (outside CI) |
+| `make formal-deep` | the deeper bounded proofs and their cover runs: conservation at 16 cells (pushouts) and 136 cells (full discards), and head presence to 60 steps (outside CI) |
 | `make coverage` | line, branch and cover-point report from the data that `make test` left, which it runs first if a source is newer |
 | `make mutants` | runs each deliberate one-line fault of `dv/mutants/mutants.tsv` on a copy against the test that its row names |
 | `make long` | the acceptance runs of the exact schedule, 20 seeds with resets under traffic and 10 more without, and the runs of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds, which put the flow and cell counts at opposite ends (outside CI) |
@@ -118,8 +118,9 @@ machine, on the RTL of this repository unless the line says otherwise.
 | Flow-table reads and weight writes every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles (30 reads and 30 writes), 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
 | Calendar search returns the earliest set bucket half in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 steps (to cycle 30 after reset), first packets out, no pushout within the bound | `make formal` |
-| Handle conservation at 136 cells, where pushouts and full discards fall near step 170 | not completed: the cover run gave no answer at step 170 after 32 minutes, bmc3 was stopped at 9 frames | `make formal-deep` |
-| Class head presence (`a_head_present`) at 16 flows, 16 cells, 1 delay class, 32 buckets | bounded proof, 33 steps (to cycle 29 after reset), reaching the first departure that leaves its class a packet (step 32) but not the check of the slot after it | `make formal` |
+| Handle conservation deep enough for pushouts (56 steps at 16 cells) and full discards (175 steps at 136 cells) | not completed: bmc3 was stopped after frame 32 at 16 cells and frame 9 at 136 cells, and the cover runs gave no answer at steps 50 and 170 | `make formal-deep` |
+| Class head presence (`a_head_present`) at 16 flows, 16 cells, 1 delay class, 32 buckets | bounded proof, 34 steps (to cycle 30 after reset), which takes in the slot after the first departure that leaves its class a packet | `make formal` |
+| The same with abc bmc3 | bounded proof, 60 steps (to cycle 56 after reset), 33 minutes, with what it reaches not yet covered | `make formal-deep` |
 | Line and branch coverage of the RTL | 99.6 % of lines, 99.4 % of branches (the head window's files `sqm_head_window.sv`, `sqm_head_window_plan.sv` and `sqm_head_window_insert.sv` at 100 %, 100 % and 94.7 % of lines, 100 %, 97.8 % and 98.1 % of branches), 39 of 41 cover points | `make coverage` |
 | Mutants (deliberate one-line faults on copies) | 30 rows: 26 killed, 3 proved equivalent (m012 and m036 by eqy, m043 by a SymbiYosys miter with a checked invariant), 1 waived (m046, a field that the top level drops). m002, m011, m018 and m045 left the table when the head window was rewritten, m015 and m030 when the calendar gained half bits, and m046 to m051 were drawn in their place. m005, m049 and m050 moved with their lines when the head window was split into three files | `make mutants` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types, flow entries written through its field macros | 84 registers (default) and 48 (minimum), every value and access type as the header gives | `make test` (`register_header`) |

@@ -96,13 +96,23 @@ simulation.
 
 ## Running
 
-You run the proofs of CI with `make formal`, and the deep runs at 136 cells
+`conservation_pushout_deep.sby` runs the same harness at 16 cells on `abc bmc3`,
+deep enough for threshold pushouts, and `conservation_pushout_cover_deep.sby`
+covers them. bmc3 needs the memories mapped to flip-flops and the undefined
+bits made free inputs before the AIGER step, which its script does. A copy
+of the head presence proof in which a cover was turned into an assertion of
+its negation failed on bmc3 in the frame at which the SMT cover run reaches
+it (see `../head_present/README.md`).
+
+You run the proofs of CI with `make formal`, and the deep runs
 with `make formal-deep` (outside CI), or one at a time:
 
 ```
 cd formal/conservation
 sby -f -d ../../build/formal/conservation conservation.sby
 sby -f -d ../../build/formal/conservation_short_reset conservation_short_reset.sby
+sby -f -d ../../build/formal/conservation_pushout_deep conservation_pushout_deep.sby
+sby -f -d ../../build/formal/conservation_pushout_cover_deep conservation_pushout_cover_deep.sby
 sby -f -d ../../build/formal/conservation_deep conservation_deep.sby
 sby -f -d ../../build/formal/conservation_cover_deep conservation_cover_deep.sby
 ```
@@ -122,25 +132,38 @@ and checks that every accepted handle left and that `occupancy` is 0. Seeds
 
 | Run | Reset | Depth | Run time | Result |
 | --- | --- | --- | --- | --- |
-| `conservation.sby` | 3 cycles | 34 steps (to cycle 30 after reset) | 5 min 37 s | pass |
-| `conservation_short_reset.sby` | 1 cycle | 24 steps, fails at step 21 (cycle 20) | 2 min 50 s | fail |
-| `run_sim.sh`, seeds 1 to 8 | 3 cycles | 20,000 cycles each | 36 s with the build | pass |
-| `run_sim.sh`, seeds 9 and 10 | 1 cycle | seed 9 stops at the first reset, seed 10 at the reset under traffic (cycle 10,000) | | fail |
+| `conservation.sby` | 3 cycles | 34 steps (to cycle 30 after reset) | 10 min 51 s, 4 min 54 s of process time | pass |
+| `conservation_short_reset.sby` | 1 cycle | 24 steps (to cycle 22 after reset) | 2 min 25 s, 1 min 18 s of process time | pass |
+| `run_sim.sh`, seeds 1 to 8 | 3 cycles | 20,000 cycles each | | pass |
+| `run_sim.sh`, seeds 9 and 10 | 1 cycle | 20,000 cycles each | | pass |
+| `conservation_pushout_deep.sby` (abc bmc3), 16 cells | 3 cycles | 56 steps asked, frames 0 to 32 done | 12 min to build the model, 7 min for frames 0 to 32, frame 33 unfinished after 4 min | stopped, no failure in frames 0 to 32 |
+| `conservation_pushout_cover_deep.sby`, 16 cells | 3 cycles | 56 steps, checked from step 50 | no answer at step 50 after 7 min | stopped |
 | cover run at 136 cells (smtbmc, bitwuzla), `skip 170`, depth 180 | 3 cycles | steps 0 to 169 unrolled without a check, then the covers at step 170 | 32 min, 14 min of CPU | no result, the solver ended without an answer at step 170 |
-| bmc3 at 136 cells, depth 190 | 3 cycles | 9 frames done | 23 min | stopped, no result |
+| bmc3 at 136 cells, depth 190 | 3 cycles | frames 0 to 9 done | 23 min | stopped, no failure in frames 0 to 9 |
 
-The committed deep files ask for 175 steps, and the cover run checks from
-step 165, which takes in the earliest steps of every cover seen in
-simulation. Neither has been run in that form.
+The committed files at 136 cells ask for 175 steps, and their cover run
+checks from step 165, which takes in the earliest steps of every cover seen
+in simulation. Neither has been run in that form.
 
-The deep proof ran alone on one core, and the others shared the machine.
-Step 33 alone takes about 3 minutes, and each later step takes longer, so
-the depth was set to keep the run under 10 minutes. The first invalid
+The runs at 136 cells were made on a machine whose load stayed near 30 on 8
+cores, with 22 of its 23 GB in use, and the runs at 16 cells at a load near
+20. A cover run from step 47 gave no answer at step 47 after 6 minutes
+either. No deep run reached the depth of the covers, so
+no pushout, full discard or restart is covered by a proof yet. The bmc3 row
+at 136 cells is `yosys-abc` run by hand on an AIGER model of the same harness and size,
+because the first `sby` run stopped on constant `x` bits in the model.
+`conservation_deep.sby` replaces them before the AIGER step, and it has not
+run to the end.
+
+The run times are wall-clock times on a shared machine at a load near 20.
+Step 33 of `conservation.sby` alone takes about 3 minutes, and each later
+step takes longer, so its depth was set to keep the run under 10 minutes on
+a quiet machine. The first invalid
 descriptor can reach the discard port in cycle 26, and in simulation the
 first transmit appears in cycle 30, so the bound reaches the first packets
 out and no further.
 
-The deep proof runs without the separate satisfiability check of the
+`conservation.sby` runs without the separate satisfiability check of the
 assumptions at each step (`--nopresat`) to save time. The short-reset proof
 keeps that check, and its counterexample carries traffic under the same
 assumptions.
@@ -149,28 +172,15 @@ k-induction (`mode prove`, depth 6) does not converge. The induction step
 starts from states that no reset reaches, because the harness counters are
 not tied to the state of the design, so the proof is bounded.
 
-## Known failure
+## Short reset
 
-A one-cycle reset (or a two-cycle one) lets a stale valid bit of the
-admission multiplier (`u_admission.u_multiplier`, whose valid pipe has no
-reset) push a descriptor into the input queue in cycle 0 with no enqueue
-transfer. The descriptor is admitted in slot 1 and counted in `occupancy`.
-The interface specification sets no minimum reset length, so
-`conservation_short_reset.sby` keeps this case and fails until the RTL
-resets the pipe. In its trace `product_valid` is high in cycle 0, the input
-queue holds one entry from cycle 1, `admit` is high in cycle 18 and
-`occupancy` is 15 in cycle 20, where at most 11 cells of legal length were
-accepted. In simulation the design's own `a_product_phase` assertion fires
-in the first cycle after the same reset (seeds 9 and 10). The walker and prefetch
-multipliers in `sqm_virtual_time` have the same unreset valid pipe.
-
-The deep runs were made on a machine whose load stayed near 30 on 8 cores,
-with 22 of its 23 GB in use. Neither run reached the depth of the covers, so
-no pushout, full discard or restart is covered by a proof yet. The bmc3 row
-is `yosys-abc` run by hand on an AIGER model of the same harness and size,
-because the first `sby` run stopped on constant `x` bits in the model.
-`conservation_deep.sby` replaces them before the AIGER step, and it has not
-run to the end.
+A one-cycle reset used to let a stale valid bit of the admission multiplier
+push a descriptor into the input queue in cycle 0 with no enqueue transfer,
+which `conservation_short_reset.sby` caught (`occupancy` at 15 cells in
+cycle 20, where at most 11 cells of legal length were accepted). The
+multiplier's valid pipe is now reset, and the proof passes. The interface
+specification sets no minimum reset length, so the proof stays in
+`make formal`.
 
 ## Limits
 

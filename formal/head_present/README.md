@@ -40,6 +40,12 @@ conservation harness.
 | Cover | Event |
 | --- | --- |
 | `c_removal_with_next` | a departure leaves its class holding a packet, so the class needs its next head one slot later |
+| `c_two_flows` | class 0 holds two backlogged flows |
+| `c_pushout_with_next` | a pushout leaves its class holding a packet |
+
+The covers also read the step ports of `u_proof.u_top.u_virtual_time`, as
+the conservation covers do. The cover run of `make formal` removes the last
+two, which a first run did not reach up to step 31.
 
 ## Running
 
@@ -48,27 +54,34 @@ cd formal/head_present
 sby -f -d ../../build/formal/head_present head_present.sby
 sby -f -d ../../build/formal/head_present_cover head_present_cover.sby
 sby -f -d ../../build/formal/head_present_deep head_present_deep.sby
+sby -f -d ../../build/formal/head_present_cover_deep head_present_cover_deep.sby
 ```
 
-The first two run in `make formal`. `head_present_deep.sby` adds one step,
-which takes in the check after the departure of step 32, and runs in
-`make formal-deep` (outside CI) because that step alone takes several
-minutes.
+The first two run in `make formal`. The deep proof runs on `abc bmc3`,
+which needs the memories mapped to flip-flops and the undefined bits made
+free inputs before the AIGER step, as its script does. The deep files run in
+`make formal-deep` (outside CI).
 
 ## Results
 
 | Run | Depth | Run time | Result |
 | --- | --- | --- | --- |
-| `head_present.sby` (smtbmc, bitwuzla) | 33 steps (to cycle 29 after reset) | 3 min 54 s, 1 min 26 s of process time | pass |
-| `head_present_cover.sby` | 33 steps | | `c_removal_with_next` reached at step 32 |
+| `head_present.sby` (smtbmc, bitwuzla) | 34 steps (to cycle 30 after reset) | 4 min 0 s, 1 min 45 s of process time | pass |
+| `head_present_cover.sby` | 33 steps | 3 min 22 s, 1 min 44 s of process time | `c_removal_with_next` reached at step 32 |
+| `head_present_deep.sby` (abc bmc3) | 60 steps (to cycle 56 after reset) | 33 min 18 s, 12 min 38 s of process time (bmc3 alone 22 min) | pass |
+| `head_present_cover_deep.sby` | 60 steps, checked from step 32 | | not run to the end |
+
+The run times are wall-clock times on the shared 8-core machine, with a load
+of about 20. A copy of the deep proof in which `c_removal_with_next` was
+turned into an assertion of its negation failed in frame 32, the step at
+which the cover run reaches it, so the bmc3 model sees the same traces as
+the SMT one.
 
 ## Limits
 
-- The bound ends one slot after the first departure that leaves its class a
-  packet (step 32), so the check of the next slot after it (step 33) is not
-  in the proof.
-- Within the bound every class holds at most one flow. The second configured
-  flow is written after the first, and two flows of one class were not
-  covered at step 32. Walker contention, a full window and pushouts are out
-  of reach. A pushout needs the 8 transmit credits spent first, near step 50
-  at this size.
+- Within 34 steps every class holds one flow at most, because the second
+  configured flow is written after the first. The check of the slot after
+  the first departure that leaves a packet (step 33) is in the bound.
+- Walker contention and a full window need more flows in one class than the
+  harness configures, so they are out of reach at any depth. A pushout needs
+  the 8 transmit credits spent first, near step 50 at this size.
