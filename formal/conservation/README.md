@@ -22,8 +22,8 @@ to 4096 buckets per zone). Note that the full mark `NUM_CELLS - 72` wraps
 below 72 cells, so a full discard is never due at this size. Pushouts in the
 proof come from the threshold only.
 
-The deep runs (`conservation_deep.sby` and `conservation_cover_deep.sby`)
-use `NUM_CELLS = 136`, which puts the full mark at 64 cells. The admission
+The runs for full discards (`conservation_deep.sby` and
+`conservation_cover_deep.sby`) use `NUM_CELLS = 136`, which puts the full mark at 64 cells. The admission
 prepares its full compare as `occupancy > FULL_MARK - cells` of the next
 descriptor, which wraps when a descriptor has more cells than the full mark.
 Lengths of up to 16,383 bytes give up to 63 cells, so 135 cells is the
@@ -32,8 +32,8 @@ the design's own `a_prepared` fires in simulation once a descriptor of more
 than 8 cells waits. The queue memory sweeps `NUM_CELLS` entries after reset,
 so traffic starts at step 139 instead of 19.
 
-Memories stay memories in the SMT model. No part of the design is cut out or
-replaced.
+Memories stay memories in the SMT model, and the bmc3 runs map them to
+flip-flops. No part of the design is cut out or replaced.
 
 ## Environment
 
@@ -63,7 +63,10 @@ descriptors can arrive while the flow writes wait for the sweep to end.
 | Output handshakes | transmit and discard valid stay high with a stable handle until the transfer |
 
 Because the watched handles are free, the two watched-handle properties hold
-for every handle and every pair of handles.
+for every handle and every pair of handles. The proof properties are
+immediate assertions, as Yosys takes them. The same properties are written
+as concurrent assertions in the `else` branch of the `FORMAL` block for
+simulation.
 
 ## Cover points
 
@@ -84,21 +87,19 @@ name is used.
 A discard runs only in a slot without a departure, and a slot departs while
 a transmit credit is left and a class has a visible head. Every pushout
 therefore comes after the 8 transmit credits are spent with `i_tx_ready` low,
-so at least 9 packets must be accepted first. In 3,000 random runs of the
-harness in Verilator at 136 cells (traffic from step 139) the earliest steps
+so at least 9 packets must be accepted first. In 3,000 Verilator runs of the
+harness at 136 cells with random traffic from a scratch testbench that is not
+kept (traffic from step 139) the earliest steps
 were 168 for a restart by pushout and for a pushout after a departure, 170
 for a departure after a pushout and 171 for a pushout and a full discard at
 the discard port. The same chain puts the first pushout near step 50 at 16
-cells. The proof properties are
-immediate assertions, as Yosys takes them. The same properties are written
-as concurrent assertions in the `else` branch of the `FORMAL` block for
-simulation.
+cells.
 
 ## Running
 
 `conservation_pushout_deep.sby` runs the same harness at 16 cells on `abc bmc3`,
 deep enough for threshold pushouts, and `conservation_pushout_cover_deep.sby`
-covers them. bmc3 needs the memories mapped to flip-flops and the undefined
+covers them without `c_full_discard`, which needs 135 cells. bmc3 needs the memories mapped to flip-flops and the undefined
 bits made free inputs before the AIGER step, which its script does. A copy
 of the head presence proof in which a cover was turned into an assertion of
 its negation failed on bmc3 in the frame at which the SMT cover run reaches

@@ -67,7 +67,7 @@ free inputs before the AIGER step, as its script does. The deep files run in
 | Run | Depth | Run time | Result |
 | --- | --- | --- | --- |
 | `head_present.sby` (smtbmc, bitwuzla) | 34 steps (to cycle 30 after reset) | 4 min 0 s, 1 min 45 s of process time | pass |
-| `head_present_cover.sby` | 33 steps | 3 min 22 s, 1 min 44 s of process time | `c_removal_with_next` reached at step 32 |
+| `head_present_cover.sby` | 33 steps | 2 min 46 s, 1 min 53 s of process time | `c_removal_with_next` reached at step 32 |
 | `head_present_deep.sby` (abc bmc3) | 60 steps (to cycle 56 after reset) | 33 min 18 s, 12 min 38 s of process time (bmc3 alone 22 min) | pass |
 | `head_present_cover_deep.sby` | 60 steps, checked from step 32 | | not run to the end |
 
