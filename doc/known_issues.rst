@@ -51,10 +51,10 @@ Design
   and longer runs of that test have not been run. ``make formal`` proves
   ``a_head_present`` at the smallest size for 34 steps, which takes in the
   slot after the first departure that leaves its class a packet.
-  ``make formal-deep`` proves it for 60 steps on bmc3, but its cover run has
-  not shown what that depth reaches. The proof configures two flows, so
-  contention for the walker and a full window are out of its reach at any
-  depth.
+  ``make formal-deep`` proves it for 60 steps on bmc3, which takes in two
+  flows of one class. Its cover run did not reach a pushout up to step 47
+  and was stopped. The proof configures two flows, so contention for the
+  walker and a full window are out of its reach at any depth.
 * The RTL does not check ``NUM_CELLS`` against the full mark. Below 135 cells
   the full mark lies under the 63 cells that a length can give, and the
   admission's prepared full compare (``occupancy > FULL_MARK - cells``) wraps.

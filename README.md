@@ -120,7 +120,7 @@ machine, on the RTL of this repository unless the line says otherwise.
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 steps (to cycle 30 after reset), first packets out, no pushout within the bound | `make formal` |
 | Handle conservation deep enough for pushouts (56 steps at 16 cells) and full discards (175 steps at 136 cells) | not completed: bmc3 was stopped after frame 32 at 16 cells and frame 9 at 136 cells, and the cover runs gave no answer at steps 50 and 170 | `make formal-deep` |
 | Class head presence (`a_head_present`) at 16 flows, 16 cells, 1 delay class, 32 buckets | bounded proof, 34 steps (to cycle 30 after reset), which takes in the slot after the first departure that leaves its class a packet | `make formal` |
-| Class head presence at the same size on abc bmc3 | bounded proof, 60 steps (to cycle 56 after reset), 33 minutes, with what it reaches not yet covered | `make formal-deep` |
+| Class head presence at the same size on abc bmc3 | bounded proof, 60 steps (to cycle 56 after reset), 33 minutes, which takes in two flows of one class (covered at step 35) | `make formal-deep` |
 | Line and branch coverage of the RTL | 99.6 % of lines, 99.4 % of branches (the head window's files `sqm_head_window.sv`, `sqm_head_window_plan.sv` and `sqm_head_window_insert.sv` at 100 %, 100 % and 94.7 % of lines, 100 %, 97.8 % and 98.1 % of branches), 39 of 41 cover points | `make coverage` |
 | Mutants (deliberate one-line faults on copies) | 30 rows: 26 killed, 3 proved equivalent (m012 and m036 by eqy, m043 by a SymbiYosys miter with a checked invariant), 1 waived (m046, a field that the top level drops). m002, m011, m018 and m045 left the table when the head window was rewritten, m015 and m030 when the calendar gained half bits, and m046 to m051 were drawn in their place. m005, m049 and m050 moved with their lines when the head window was split into three files | `make mutants` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types, flow entries written through its field macros | 84 registers (default) and 48 (minimum), every value and access type as the header gives | `make test` (`register_header`) |

@@ -45,7 +45,7 @@ conservation harness.
 
 The covers also read the step ports of `u_proof.u_top.u_virtual_time`, as
 the conservation covers do. The cover run of `make formal` removes the last
-two, which a first run did not reach up to step 31.
+two, which lie beyond its depth.
 
 ## Running
 
@@ -69,7 +69,7 @@ free inputs before the AIGER step, as its script does. The deep files run in
 | `head_present.sby` (smtbmc, bitwuzla) | 34 steps (to cycle 30 after reset) | 4 min 0 s, 1 min 45 s of process time | pass |
 | `head_present_cover.sby` | 33 steps | 2 min 46 s, 1 min 53 s of process time | `c_removal_with_next` reached at step 32 |
 | `head_present_deep.sby` (abc bmc3) | 60 steps (to cycle 56 after reset) | 33 min 18 s, 12 min 38 s of process time (bmc3 alone 22 min) | pass |
-| `head_present_cover_deep.sby` | 60 steps, checked from step 32 | | not run to the end |
+| `head_present_cover_deep.sby` | 60 steps, checked from step 32 | stopped after 16 min, 6 of them in step 48 | `c_removal_with_next` reached at step 32 and `c_two_flows` at step 35, `c_pushout_with_next` not reached up to step 47 |
 
 The run times are wall-clock times on the shared 8-core machine, with a load
 of about 20. A copy of the deep proof in which `c_removal_with_next` was
@@ -81,7 +81,9 @@ the SMT one.
 
 - Within 34 steps every class holds one flow at most, because the second
   configured flow is written after the first. The check of the slot after
-  the first departure that leaves a packet (step 33) is in the bound.
+  the first departure that leaves a packet (step 33) is in the bound. The
+  60-step proof takes in two flows of one class (from step 35), and whether
+  it reaches a pushout is not known.
 - Walker contention and a full window need more flows in one class than the
   harness configures, so they are out of reach at any depth. A pushout needs
   the 8 transmit credits spent first, near step 50 at this size.
