@@ -28,6 +28,7 @@ setundef -anyseq
 ../../rtl/sqm_calendar_mux.sv
 ../../rtl/sqm_first_set.sv
 ../../rtl/sqm_calendar_plane.sv
+../../rtl/sqm_calendar_search.sv
 ../../rtl/sqm_calendar.sv
 ../../rtl/sqm_admission.sv
 ../../rtl/sqm_loss_calib_divider.sv
@@ -46,7 +47,9 @@ setundef -anyseq
 ../../rtl/sqm_walker.sv
 ../../rtl/sqm_departure_tx.sv
 ../../rtl/sqm_departure_fetch.sv
+../../rtl/sqm_departure_refresh.sv
 ../../rtl/sqm_departure_apply.sv
+../../rtl/sqm_due_queue.sv
 ../../rtl/sqm_departure_heads.sv
 ../../rtl/sqm_departure.sv
 ../../rtl/sqm_pushout.sv
