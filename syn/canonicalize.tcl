@@ -1,14 +1,54 @@
-# RAM black boxes and unit hierarchy
+# RAM black boxes and module hierarchy
 
 set top $::env(DESIGN_NAME)
-set modules [tee -q -s result.string select -list-mod *]
 
-# Turn every RAM parameter set into a black box with a plain name
-# The slang frontend elaborates each parameter set into a module of its own
-# (sqm_ram_1r1w$<first instance path>). The plain name lets the timing model
-# give each one a Liberty cell.
+# Small helpers that are flattened into the module that uses them
+set flattened {sqm_first_set sqm_fifo sqm_multiplier sqm_queue_mem_table}
+
+proc family {module} {
+  return [lindex [split $module \$] 0]
+}
+
+proc depth {module} {
+  return [llength [split [lindex [split $module \$] end] .]]
+}
+
+# Number the internal names of each module from zero, so that two instances
+# elaborated from one parameter set dump to the same text
+yosys rename -enumerate
+
+# Merge the modules that the slang frontend elaborated once per instance
+# The frontend gives every instance a module of its own, even for one
+# parameter set. Merging them, deepest first, lets ABC map each body once,
+# which keeps the calendar planes and the head windows within memory and time.
+set modules [tee -q -s result.string select -list-mod *]
+set ordered [lsort -command {apply {{a b} {expr {[depth $b] - [depth $a]}}}} $modules]
+set merged 0
+foreach module $ordered {
+  if {$module eq $top || [string match sqm_ram_* $module]} {
+    continue
+  }
+  set text [tee -q -s result.string dump =$module]
+  set body [string range $text [string first "\n" $text [string first "module " $text]] end]
+  set key "[family $module]:$body"
+  if {[info exists body_of($key)]} {
+    yosys chtype -map $module $body_of($key)
+    yosys delete =$module
+    incr merged
+  } else {
+    set body_of($key) $module
+  }
+}
+array unset body_of
+puts "Merged $merged module instances into their first copy"
+
+# Turn every RAM parameter set into a black box with a plain name, unless
+# the RAM wrappers map onto macros. The plain name lets the timing model give
+# each one a Liberty cell.
+set blackbox [string match *SQM_RAM_BLACKBOX* $::env(VERILOG_DEFINES)]
+set modules [tee -q -s result.string select -list-mod *]
 set boxes {}
-foreach base {sqm_ram_1r1w sqm_ram_1rw} {
+foreach base [expr {$blackbox ? {sqm_ram_1r1w sqm_ram_1rw} : {}}] {
   foreach module [lsearch -all -inline -glob $modules "$base\$*"] {
     set name ${base}_bb[llength $boxes]
     puts "Black box $name for $module"
@@ -20,17 +60,15 @@ foreach base {sqm_ram_1r1w sqm_ram_1rw} {
 }
 
 # Stop when the full design has no RAM, because the timing model would be empty
-if {[llength $boxes] == 0 && $top eq "sqm_top"} {
+if {$blackbox && [llength $boxes] == 0 && $top eq "sqm_top"} {
   error "no RAM wrapper found to black-box"
 }
 
-# Keep each unit instantiated by sqm_top as a module, so that the netlist
-# and the timing report can be split by unit. Their submodules are flattened.
-foreach module [lsearch -all -inline -glob $modules "*\$sqm_top.*"] {
-  set path [lindex [split $module \$] end]
-  if {[llength [split $path .]] == 2} {
-    puts "Keep hierarchy of $module"
-    yosys setattr -mod -set keep_hierarchy 1 $module
+# Keep every other module, so that ABC maps each one on its own
+foreach module [tee -q -s result.string select -list-mod *] {
+  if {$module ne $top && [lsearch -exact $boxes $module] < 0 &&
+      [lsearch -exact $flattened [family $module]] < 0} {
+    yosys setattr -mod -set keep_hierarchy 1 =$module
   }
 }
 

@@ -42,7 +42,7 @@ def port_lines(direction, port, width, args):
         lines = [f"pin ({port}) {{"]
     lines.append(f"  direction : {direction};")
     if port == CLOCK_PIN:
-        lines += ["  clock : true;", f"  capacitance : {args.pin_cap};"]
+        lines += ["  clock : true;", f"  capacitance : {args.clock_cap};"]
     elif direction == "input":
         lines.append(f"  capacitance : {args.pin_cap};")
         for kind, value in (("setup_rising", args.setup), ("hold_rising", args.hold)):
@@ -78,7 +78,8 @@ def main():
     parser.add_argument("--clock-to-out", type=float, default=218.0)
     parser.add_argument("--setup", type=float, default=50.0)
     parser.add_argument("--hold", type=float, default=50.0)
-    parser.add_argument("--pin-cap", type=float, default=1.0)
+    parser.add_argument("--pin-cap", type=float, default=5.0)
+    parser.add_argument("--clock-cap", type=float, default=25.0)
     parser.add_argument("--max-load", type=float, default=500.0)
     parser.add_argument("--min-slew", type=float, default=9.0)
     parser.add_argument("--max-slew", type=float, default=227.0)

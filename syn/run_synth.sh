@@ -90,7 +90,7 @@ main() {
 
   # Check that every section of the report is there
   local section
-  for section in Summary Units "Worst setup paths" "Constraint checks" "Worst path in full"; do
+  for section in Summary Units "Worst paths per unit" "Worst setup paths" "Constraint checks" "Worst path in full"; do
     grep -qx "== $section" "$timing" || { echo "FAIL: $timing has no section $section"; exit 1; }
   done
 

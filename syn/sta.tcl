@@ -17,40 +17,65 @@ proc ps {value} {
   return [format %.1f $value]
 }
 
-# Name the unit of a pin by its instance under the top
-# Leaf cells directly in the top and the ports belong to the top itself.
-proc unit_of {name} {
-  global top units
-  set first [lindex [split $name /] 0]
-  if {[dict exists $units $first]} {
-    return [dict get $units $first]
+# Units are the instances under the top, and under the containers below
+set containers {sqm_departure sqm_departure_heads}
+
+proc family {ref} {
+  return [lindex [split $ref \$] 0]
+}
+
+# Give every hierarchical instance the unit that it belongs to
+# A submodule of a unit, such as a calendar plane, belongs to that unit.
+set unit_of_instance [dict create]
+set instances {}
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    lappend instances [list [get_full_name $cell] [family [get_property $cell ref_name]]]
+  }
+}
+foreach instance [lsort -command {apply {{a b} {
+  expr {[llength [split [lindex $a 0] /]] - [llength [split [lindex $b 0] /]]}
+}}} $instances] {
+  lassign $instance path module
+  set parent [join [lrange [split $path /] 0 end-1] /]
+  if {$parent eq ""} {
+    dict set unit_of_instance $path $module
+  } elseif {[lsearch -exact $containers [dict get $unit_of_instance $parent]] >= 0} {
+    dict set unit_of_instance $path $module
+  } else {
+    dict set unit_of_instance $path [dict get $unit_of_instance $parent]
+  }
+}
+
+# Name the unit of a leaf cell or of a leaf pin
+proc unit_of_cell {name} {
+  global top unit_of_instance
+  set parent [join [lrange [split $name /] 0 end-1] /]
+  if {$parent ne "" && [dict exists $unit_of_instance $parent]} {
+    return [dict get $unit_of_instance $parent]
   }
   return $top
 }
 
-# Find the units kept as modules of their own
-set units [dict create]
-foreach cell [get_cells *] {
-  if {[get_property $cell is_hierarchical]} {
-    set module [lindex [split [get_property $cell ref_name] \$] 0]
-    dict set units [get_full_name $cell] $module
-  }
+proc unit_of {pin} {
+  return [unit_of_cell [join [lrange [split $pin /] 0 end-1] /]]
 }
 
 # Count cells and area per unit, RAM black boxes apart
-set modules [concat [lsort [dict values $units]] $top]
+set modules [concat [lsort -unique [dict values $unit_of_instance]] $top]
 foreach module $modules {
   set cells($module) 0
   set area($module) 0.0
   set rams($module) 0
   set endpoints($module) {}
+  set starts($module) {}
 }
 set ram_clocks {}
 foreach cell [get_cells -hierarchical *] {
   if {[get_property $cell is_hierarchical]} {
     continue
   }
-  set module [unit_of [get_full_name $cell]]
+  set module [unit_of_cell [get_full_name $cell]]
   set ref [get_property $cell ref_name]
   if {![info exists area_of($ref)]} {
     set lib_cell [get_lib_cells -quiet -of_objects $cell]
@@ -64,6 +89,7 @@ foreach cell [get_cells -hierarchical *] {
     foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
       if {[string match */i_clk [get_full_name $pin]]} {
         lappend ram_clocks $pin
+        lappend starts($module) $pin
       } else {
         lappend endpoints($module) $pin
       }
@@ -74,9 +100,12 @@ foreach cell [get_cells -hierarchical *] {
   set area($module) [expr {$area($module) + $area_of($ref)}]
 }
 
-# Group the endpoints by unit, and collect the start points inside the design
+# Group the endpoints and start points by unit
 foreach pin [all_registers -data_pins] {
   lappend endpoints([unit_of [get_full_name $pin]]) $pin
+}
+foreach pin [all_registers -clock_pins] {
+  lappend starts([unit_of [get_full_name $pin]]) $pin
 }
 set endpoints(outputs) [all_outputs]
 set internal_starts [concat [all_registers -clock_pins] $ram_clocks]
@@ -119,36 +148,69 @@ puts $report [format "%-28s %.1f um2" "cell area" $total_area]
 puts $report [format "%-28s %d" "RAM black boxes" $total_rams]
 puts $report ""
 
-# Report each unit by the paths that end in it
+# Name the units that a path crosses, in order
+proc crossed_units {path} {
+  set crossed {}
+  foreach point [get_property $path points] {
+    set unit [unit_of [get_full_name [get_property $point pin]]]
+    if {[lindex $crossed end] ne $unit} {
+      lappend crossed $unit
+    }
+  }
+  return [join $crossed " > "]
+}
+
+proc worst_slack {args} {
+  set path [find_timing_paths -path_delay max -group_path_count 1 -endpoint_path_count 1 {*}$args]
+  if {[llength $path] == 0} {
+    return -
+  }
+  return [ps [get_property [lindex $path 0] slack]]
+}
+
+# Report each unit by the paths that end in it, and by those that leave it
+# for the outputs
 puts $report "== Units"
-puts $report [format "%-18s %9s %10s %5s %9s %8s %9s %9s  %s" \
-  unit cells "area um2" rams endpoints failing slack internal "worst endpoint"]
+puts $report [format "%-22s %9s %10s %5s %9s %8s %10s %10s %10s" \
+  unit cells "area um2" rams endpoints failing "into regs" "reg to reg" "to outputs"]
 set cells(outputs) 0
 set area(outputs) 0.0
 set rams(outputs) 0
+set starts(outputs) {}
 foreach module [concat $modules outputs] {
-  set slack -
+  set into -
   set internal -
-  set endpoint -
+  set outputs -
   set unit_failing 0
   if {[llength $endpoints($module)] > 0} {
-    set path [find_timing_paths -path_delay max -from $internal_starts -to $endpoints($module) \
-      -group_path_count 1 -endpoint_path_count 1]
-    if {[llength $path] > 0} {
-      set internal [ps [get_property [lindex $path 0] slack]]
-    }
-    set path [find_timing_paths -path_delay max -to $endpoints($module) -group_path_count 1 \
-      -endpoint_path_count 1]
-    if {[llength $path] > 0} {
-      set slack [ps [get_property [lindex $path 0] slack]]
-      set endpoint [get_full_name [get_property [lindex $path 0] endpoint]]
-    }
-    set unit_failing [llength [find_timing_paths -path_delay max -to $endpoints($module) -slack_max 0 \
-      -group_path_count 10000000 -endpoint_path_count 1]]
+    set into [worst_slack -to $endpoints($module)]
+    set internal [worst_slack -from $internal_starts -to $endpoints($module)]
+    set unit_failing [llength [find_timing_paths -path_delay max -to $endpoints($module) \
+      -slack_max 0 -group_path_count 10000000 -endpoint_path_count 1]]
   }
-  puts $report [format "%-18s %9d %10.1f %5d %9d %8d %9s %9s  %s" $module $cells($module) \
-    $area($module) $rams($module) [llength $endpoints($module)] $unit_failing $slack $internal \
-    $endpoint]
+  if {[llength $starts($module)] > 0} {
+    set outputs [worst_slack -from $starts($module) -to [all_outputs]]
+  }
+  puts $report [format "%-22s %9d %10.1f %5d %9d %8d %10s %10s %10s" $module $cells($module) \
+    $area($module) $rams($module) [llength $endpoints($module)] $unit_failing $into $internal \
+    $outputs]
+}
+puts $report ""
+
+# Report the three worst endpoints of each unit
+puts $report "== Worst paths per unit"
+foreach module [concat $modules outputs] {
+  if {[llength $endpoints($module)] == 0} {
+    continue
+  }
+  puts $report $module
+  foreach path [find_timing_paths -path_delay max -to $endpoints($module) -group_path_count 3 \
+    -endpoint_path_count 1 -sort_by_slack] {
+    puts $report [format "  slack %s ps  units %s" [ps [get_property $path slack]] \
+      [crossed_units $path]]
+    puts $report "    from [get_full_name [get_property $path startpoint]]"
+    puts $report "    to   [get_full_name [get_property $path endpoint]]"
+  }
 }
 puts $report ""
 
@@ -157,16 +219,9 @@ puts $report "== Worst setup paths"
 set rank 0
 foreach path [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -sort_by_slack] {
-  set crossed {}
-  foreach point [get_property $path points] {
-    set unit [unit_of [get_full_name [get_property $point pin]]]
-    if {[lindex $crossed end] ne $unit} {
-      lappend crossed $unit
-    }
-  }
   incr rank
   puts $report [format "%2d  slack %s ps  units %s" $rank [ps [get_property $path slack]] \
-    [join $crossed " > "]]
+    [crossed_units $path]]
   puts $report "    from [get_full_name [get_property $path startpoint]]"
   puts $report "    to   [get_full_name [get_property $path endpoint]]"
 }
