@@ -10,6 +10,10 @@ read_verilog $::env(STA_NETLIST)
 link_design $::env(STA_TOP)
 read_sdc $::env(STA_SDC)
 
+# Put the paths from input ports in a group of their own, so that one search
+# gives the worst path from a register and from an input to each endpoint
+group_path -name inputs -from [all_inputs -no_clocks]
+
 set top $::env(STA_TOP)
 set report [open $::env(STA_REPORT) w]
 
@@ -70,7 +74,6 @@ foreach module $modules {
   set endpoints($module) {}
   set starts($module) {}
 }
-set ram_clocks {}
 foreach cell [get_cells -hierarchical *] {
   if {[get_property $cell is_hierarchical]} {
     continue
@@ -88,7 +91,6 @@ foreach cell [get_cells -hierarchical *] {
     incr rams($module)
     foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
       if {[string match */i_clk [get_full_name $pin]]} {
-        lappend ram_clocks $pin
         lappend starts($module) $pin
       } else {
         lappend endpoints($module) $pin
@@ -108,22 +110,65 @@ foreach pin [all_registers -clock_pins] {
   lappend starts([unit_of [get_full_name $pin]]) $pin
 }
 set endpoints(outputs) [all_outputs]
-set internal_starts [concat [all_registers -clock_pins] $ram_clocks]
+
+# Name the units that a path crosses, in order
+proc crossed_units {path} {
+  set crossed {}
+  foreach point [get_property $path points] {
+    set unit [unit_of [get_full_name [get_property $point pin]]]
+    if {[lindex $crossed end] ne $unit} {
+      lappend crossed $unit
+    }
+  }
+  return [join $crossed " > "]
+}
+
+# Give the worst slack of the paths that the options select, over both groups
+proc worst_slack {args} {
+  set path [find_timing_paths -path_delay max -group_path_count 1 -endpoint_path_count 1 \
+    -sort_by_slack {*}$args]
+  if {[llength $path] == 0} {
+    return -
+  }
+  return [ps [get_property [lindex $path 0] slack]]
+}
+
+# Give the worst slack of the paths that start at a register or RAM
+proc worst_internal_slack {endpoints} {
+  foreach path [find_timing_paths -path_delay max -to $endpoints -group_path_count 1 \
+    -endpoint_path_count 1 -sort_by_slack] {
+    if {[string first / [get_full_name [get_property $path startpoint]]] >= 0} {
+      return [ps [get_property $path slack]]
+    }
+  }
+  return -
+}
+
+# Count the endpoints with negative setup slack in either group
+proc count_failing {args} {
+  set names [dict create]
+  foreach path [find_timing_paths -path_delay max -slack_max 0 -group_path_count 10000000 \
+    -endpoint_path_count 1 {*}$args] {
+    dict set names [get_full_name [get_property $path endpoint]] 1
+  }
+  return [dict size $names]
+}
 
 # Report the whole design
 # Each search frees the paths of the one before, so read them at once.
-set setup_paths [find_timing_paths -path_delay max -group_path_count 1 -endpoint_path_count 1]
+set setup_paths [find_timing_paths -path_delay max -group_path_count 1 -endpoint_path_count 1 \
+  -sort_by_slack]
 if {[llength $setup_paths] == 0} {
   error "no constrained setup path in $top"
 }
 set worst_setup [get_property [lindex $setup_paths 0] slack]
-set hold_paths [find_timing_paths -path_delay min -group_path_count 1 -endpoint_path_count 1]
+set hold_paths [find_timing_paths -path_delay min -group_path_count 1 -endpoint_path_count 1 \
+  -sort_by_slack]
 if {[llength $hold_paths] == 0} {
   error "no constrained hold path in $top"
 }
 set worst_hold [get_property [lindex $hold_paths 0] slack]
-set failing [llength [find_timing_paths -path_delay max -slack_max 0 \
-  -group_path_count 10000000 -endpoint_path_count 1]]
+set failing [count_failing]
 set total_cells 0
 set total_area 0.0
 set total_rams 0
@@ -148,26 +193,6 @@ puts $report [format "%-28s %.1f um2" "cell area" $total_area]
 puts $report [format "%-28s %d" "RAM black boxes" $total_rams]
 puts $report ""
 
-# Name the units that a path crosses, in order
-proc crossed_units {path} {
-  set crossed {}
-  foreach point [get_property $path points] {
-    set unit [unit_of [get_full_name [get_property $point pin]]]
-    if {[lindex $crossed end] ne $unit} {
-      lappend crossed $unit
-    }
-  }
-  return [join $crossed " > "]
-}
-
-proc worst_slack {args} {
-  set path [find_timing_paths -path_delay max -group_path_count 1 -endpoint_path_count 1 {*}$args]
-  if {[llength $path] == 0} {
-    return -
-  }
-  return [ps [get_property [lindex $path 0] slack]]
-}
-
 # Report each unit by the paths that end in it, and by those that leave it
 # for the outputs
 puts $report "== Units"
@@ -184,9 +209,8 @@ foreach module [concat $modules outputs] {
   set unit_failing 0
   if {[llength $endpoints($module)] > 0} {
     set into [worst_slack -to $endpoints($module)]
-    set internal [worst_slack -from $internal_starts -to $endpoints($module)]
-    set unit_failing [llength [find_timing_paths -path_delay max -to $endpoints($module) \
-      -slack_max 0 -group_path_count 10000000 -endpoint_path_count 1]]
+    set internal [worst_internal_slack $endpoints($module)]
+    set unit_failing [count_failing -to $endpoints($module)]
   }
   if {[llength $starts($module)] > 0} {
     set outputs [worst_slack -from $starts($module) -to [all_outputs]]
@@ -204,8 +228,8 @@ foreach module [concat $modules outputs] {
     continue
   }
   puts $report $module
-  foreach path [find_timing_paths -path_delay max -to $endpoints($module) -group_path_count 3 \
-    -endpoint_path_count 1 -sort_by_slack] {
+  foreach path [lrange [find_timing_paths -path_delay max -to $endpoints($module) \
+    -group_path_count 3 -endpoint_path_count 1 -sort_by_slack] 0 2] {
     puts $report [format "  slack %s ps  units %s" [ps [get_property $path slack]] \
       [crossed_units $path]]
     puts $report "    from [get_full_name [get_property $path startpoint]]"
@@ -217,8 +241,8 @@ puts $report ""
 # Report the ten worst paths with the units they cross
 puts $report "== Worst setup paths"
 set rank 0
-foreach path [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 \
-  -sort_by_slack] {
+foreach path [lrange [find_timing_paths -path_delay max -group_path_count 10 \
+  -endpoint_path_count 1 -sort_by_slack] 0 9] {
   incr rank
   puts $report [format "%2d  slack %s ps  units %s" $rank [ps [get_property $path slack]] \
     [crossed_units $path]]
