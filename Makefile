@@ -48,7 +48,7 @@ FORMAL_TARGETS = $(patsubst %.sby,formal-%,$(notdir $(FORMAL_PROOFS)))
 	$(LINT_VERILATOR) $(LINT_SLANG) lint-format $(FORMAL_TARGETS)
 
 help:
-	@echo "Targets: lint elab test long formal coverage mutants synth"
+	@echo "Targets: lint elab test long formal coverage mutants synth pnr"
 
 check-filelist:
 	@test -f $(FILELIST) || { echo "FAIL: missing $(FILELIST)"; exit 1; }
@@ -148,3 +148,28 @@ synth: check-filelist
 	@test -n "$(filter $(BUILD),$(BUILDS))" || { echo "FAIL: BUILD must be one of $(BUILDS)"; exit 1; }
 	@test -z "$(UNIT)" -o "$(BUILD)" = default || { echo "FAIL: a unit is synthesized with its default parameters only"; exit 1; }
 	syn/run_synth.sh $(SYNTH_DIR) $(SYNTH_TOP) $(if $(UNIT),,$(PARAMS_$(BUILD)))
+
+# Lay out one unit with the stock flow, by default with the unit's own default
+# parameters (outside CI), for example make pnr UNIT=sqm_edd or
+# make pnr UNIT=sqm_calendar PNR_PARAMS="NUM_CLASSES=4 BUCKETS_PER_ZONE=1024"
+PNR_PARAMS ?=
+PNR_CORES ?= 2
+empty :=
+space := $(empty) $(empty)
+PNR_NAME := $(UNIT)$(if $(PNR_PARAMS),_$(subst $(space),_,$(subst =,,$(strip $(PNR_PARAMS)))))
+PNR_DIR := $(CURDIR)/$(BUILD_DIR)/pnr/$(PNR_NAME)
+
+.PHONY: pnr
+pnr: check-filelist
+	@test -n "$(UNIT)" || { echo "FAIL: give the unit to lay out, for example make pnr UNIT=sqm_edd"; exit 1; }
+	@test -n "$${FLOW_HOME:-}" -a -f "$${FLOW_HOME:-}/Makefile" || { echo "FAIL: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)/src
+	cp -r rtl syn pnr $(PNR_DIR)/src/
+	@echo "laying out $(UNIT) $(or $(PNR_PARAMS),with its default parameters), log in $(PNR_DIR)/flow.log"
+	$(MAKE) --no-print-directory -C $(PNR_DIR) -f $$FLOW_HOME/Makefile \
+	  DESIGN_CONFIG=$(PNR_DIR)/src/pnr/config.mk WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) \
+	  SQM_SRC=$(PNR_DIR)/src SQM_TOP=$(UNIT) \
+	  SQM_TOP_PARAMS="$(subst =, ,$(PNR_PARAMS))" finish >$(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/flow.log; echo "FAIL: the flow stopped, see $(PNR_DIR)/flow.log"; exit 1; }
+	pnr/check_pnr.py $(PNR_DIR) $(UNIT)

@@ -1,0 +1,40 @@
+# Slushy-QM layout on ASAP7
+
+# SQM_SRC is the copy of the repository that the run works from, SQM_TOP the
+# module laid out and SQM_TOP_PARAMS its parameter overrides
+export DESIGN_NAME = $(SQM_TOP)
+export DESIGN_NICKNAME = $(SQM_TOP)
+export PLATFORM = asap7
+
+export VERILOG_FILES = $(addprefix $(SQM_SRC)/rtl/,$(shell sed -e 's://.*::' -e '/^[[:space:]]*$$/d' $(SQM_SRC)/rtl/sqm.f))
+export SDC_FILE = $(SQM_SRC)/syn/constraint.sdc
+export VERILOG_TOP_PARAMS = $(SQM_TOP_PARAMS)
+
+# Front end
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Floorplan and placement
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Platform settings
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=
+
+# RAM wrappers above 4,096 bits become banks of register-file tiles
+export VERILOG_DEFINES = -DSQM_RAM_MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+# Map each module body once and keep the units as modules
+export SYNTH_CANONICALIZE_TCL = $(SQM_SRC)/syn/canonicalize.tcl

@@ -64,6 +64,7 @@ The ports, the slot order and the registers are specified in
 | `make long` | the acceptance runs of the exact schedule, 20 seeds with resets under traffic and 10 more without, and the runs of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds, which put the flow and cell counts at opposite ends (outside CI) |
 | `make loss` | the loss-ratio grid at two-to-one overload, 2 and 4 delay classes (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of the default build with the OpenROAD flow (outside CI) |
+| `make pnr UNIT=sqm_edd` | layout of one unit with the OpenROAD flow on ASAP7, checked for routing, DRC and timing at both corners (outside CI, see `pnr/README.md`) |
 
 Every target runs its independent steps in parallel on `nproc` cores. The
 regression runs on Verilator builds with line, branch and cover-point

@@ -31,28 +31,44 @@ The target fails when:
 * synthesis or timing runs longer than `SYNTH_TIME_LIMIT` seconds (7,200 by
   default).
 
+## Hierarchy
+
+The slang front end elaborates every instance into a module of its own, even
+when two instances share one parameter set. `canonicalize.tcl` numbers the
+internal names of each module, merges the modules whose bodies are then
+identical, and keeps every module as a module of its own except a few small
+helpers (`sqm_first_set`, `sqm_fifo`, `sqm_multiplier` and
+`sqm_queue_mem_table`), which are flattened into their parents. ABC then maps
+each body once. The 16 calendar planes, the calendar's read muxes of one shape,
+the 8 head windows and their 64 entries are each mapped once, which is what
+lets the full-size build finish. Nothing is optimized across a module boundary,
+so a path that crosses several modules can come out slower than in a flat run.
+Timing is always of the whole netlist.
+
 ## Reading the report
 
 | Section | Contents |
 |---|---|
 | Summary | worst setup slack, failing setup endpoints, worst hold slack, cells, cell area and RAM black boxes of the whole run |
-| Units | cells, area, RAM black boxes, endpoints, failing endpoints, worst setup slack and its endpoint for each unit, and the worst slack of the paths that start at a register or RAM (`internal`) |
-| Worst setup paths | the ten worst endpoints, each with its slack, start point, end point and the units that its path crosses in order |
+| Units | per unit: cells, area, RAM black boxes, endpoints, failing endpoints, and the worst setup slack of the paths into its registers and RAM inputs (`into regs`), of those among them that start at a register or RAM (`reg to reg`), and of the paths from its registers to the output ports (`to outputs`) |
+| Worst paths per unit | the three worst endpoints of each unit, each with its slack, start point, end point and the units that its path crosses in order |
+| Worst setup paths | the ten worst endpoints of the whole run, in the same form |
 | Constraint checks | what `check_setup -verbose` printed, or `none` |
 | Worst path in full | the worst setup path, with fanout, load and slew |
 
-Every unit instantiated by `sqm_top` is kept as a module of its own, and its
-submodules are flattened into it. A unit's row counts the cells inside it and
-the paths that end at its registers and RAM inputs. The `sqm_top` row holds the
-logic at the top level itself, and the `outputs` row holds the paths that end
-at output ports. Areas are in square micrometres, slacks in picoseconds.
+A unit is an instance under the top, or under `sqm_departure` and
+`sqm_departure_heads`, whose units are listed on their own. Instances of one
+module share a row (the 8 head windows are one `sqm_head_window` row), and a
+unit's submodules, such as the calendar planes, count toward it. The `sqm_top`
+row holds the logic at the top level itself, and the `outputs` row the paths
+that end at output ports. Areas are in square micrometres, slacks in
+picoseconds.
 
 In a unit run the unit's ports get the port delays of the block (see Port
 timing), which assumes that every neighbouring unit registers its side. A path
 that really runs from a register in one unit through logic in another shows up
 in a unit run as an input-to-output path with 20 % of the period. Treat such
-paths with care and confirm them in the full run, which times them whole. The
-`internal` column leaves out every path that starts at an input port.
+paths with care and confirm them in the full run, which times them whole.
 
 ## Run times
 
@@ -88,24 +104,28 @@ no timing exception.
 ## RAM black boxes
 
 The RAM wrappers `sqm_ram_1r1w` and `sqm_ram_1rw` are synthesized with
-`SQM_RAM_BLACKBOX` defined, which leaves only their ports. Each parameter set
-becomes a black box named `sqm_ram_1r1w_bb<n>` or `sqm_ram_1rw_bb<n>`, and the
-synthesis log lists which wrapper instance each one stands for. The RAM area is
+`SQM_RAM_BLACKBOX` defined, which leaves only their ports. Each wrapper
+instance becomes a black box named `sqm_ram_1r1w_bb<n>` or `sqm_ram_1rw_bb<n>`,
+and the synthesis log lists which instance each one stands for. The RAM area is
 not part of the reported cell area.
 
-The timing model gives every black box the figures of the PDK's `fakeram7`
-macros, because the PDK has no macro of the full-size depths:
+`ram_liberty.py` gives every black box the figures of the platform macro
+`fakeram7_2048x39` (`lib/NLDM/fakeram7_2048x39.lib` of the ASAP7 platform),
+because the platform has no macro of the full-size depths. Every run uses the
+script's defaults, which are these arcs of that file:
 
-| Arc | Value |
+| Arc in `fakeram7_2048x39.lib` | Value |
 |---|---|
-| clock to read data | 218 ps |
-| setup of address, enable and write data | 50 ps |
-| hold of address, enable and write data | 50 ps |
-| read data transition | 9 ps at 5 fF to 227 ps at 500 fF |
-| input pin capacitance | 1 fF |
+| `rd_out`, `rising_edge` from `clk` (`cell_rise`, `cell_fall`) | 218 ps |
+| `addr_in`, `we_in`, `ce_in`, `wd_in`, `setup_rising` | 50 ps |
+| `addr_in`, `we_in`, `ce_in`, `wd_in`, `hold_rising` | 50 ps |
+| `rd_out` transition | 9 ps at 5 fF to 227 ps at 500 fF |
+| input pin capacitance | 5 fF (25 fF on `clk`) |
 
-A real memory of 16,384 words is slower than these macros, so treat the slack
-of paths that start or end at a RAM as optimistic by that difference.
+The read data pins of a black box are named `o_rd_data` and its clock `i_clk`,
+as in the wrapper. A real memory of 16,384 words is slower than this macro, so
+treat the slack of paths that start or end at a RAM as optimistic by that
+difference.
 
 ## Files
 
@@ -113,7 +133,7 @@ of paths that start or end at a RAM as optimistic by that difference.
 |---|---|
 | `config.mk` | flow settings: slang front end, `-noabc`, WC corner, RAM black boxes |
 | `constraint.sdc` | clock, port delays, drive and load |
-| `canonicalize.tcl` | turns every RAM wrapper into a black box and keeps the units as modules |
+| `canonicalize.tcl` | merges identical module bodies, turns every RAM wrapper into a black box and keeps the modules that ABC maps one by one |
 | `ram_liberty.py` | writes a Liberty timing model for the black boxes |
 | `sta.tcl` | OpenSTA timing and the report |
 | `run_synth.sh` | runs the steps above and checks the report |
