@@ -77,11 +77,15 @@ main() {
     echo "no RAM black box in $top"
   fi
 
+  # Count cells and area per unit
+  local units=$work/units.txt
+  python3 "$syn/unit_stat.py" "$reports/synth_stat.txt" "$results/1_2_yosys.v" "$top" "$units"
+
   # Time the netlist at the slow corner
   echo "timing $top at the slow corner"
   start=$SECONDS
   local timing=$work/timing.txt report=$work/report.txt
-  STA_LIBS=$libs STA_NETLIST=$results/1_2_yosys.v STA_TOP=$top \
+  STA_LIBS=$libs STA_NETLIST=$results/1_2_yosys.v STA_TOP=$top STA_UNITS=$units \
     STA_SDC=$syn/constraint.sdc STA_REPORT=$timing \
     timeout "$time_limit" sta -no_init -no_splash -exit "$syn/sta.tcl" >"$work/sta.log" 2>&1 \
     || { tail -n 20 "$work/sta.log"; echo "FAIL: timing stopped, see $work/sta.log"; exit 1; }
