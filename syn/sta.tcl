@@ -113,6 +113,12 @@ foreach pin [sta::endpoints] {
   set from_registers [sta::endpoint_slack $pin $clock max]
   set from_inputs [sta::endpoint_slack $pin inputs max]
   set slack [expr {min($from_registers, $from_inputs)}]
+
+  # Skip the outputs of unloaded gates, which are endpoints without a path
+  if {$slack >= 1e29} {
+    continue
+  }
+
   incr endpoints($unit)
   incr total_endpoints
   if {$slack < 0} {
@@ -121,9 +127,7 @@ foreach pin [sta::endpoints] {
   }
   set into($unit) [expr {min($into($unit), $slack)}]
   set internal($unit) [expr {min($internal($unit), $from_registers)}]
-  if {$slack < 1e29} {
-    lappend worst($unit) [list $slack $pin]
-  }
+  lappend worst($unit) [list $slack $pin]
 }
 
 # Give each unit the worst path from its registers to an output port

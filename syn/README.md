@@ -50,7 +50,7 @@ Timing is always of the whole netlist.
 | Section | Contents |
 |---|---|
 | Summary | worst setup slack, failing setup endpoints, worst hold slack, cells, cell area and RAM black boxes of the whole run |
-| Units | per unit: cells, area, RAM black boxes, endpoints, failing endpoints, and the worst setup slack of the paths into its registers and RAM inputs (`into regs`), of those among them that start at a register or RAM (`reg to reg`), and of the paths from its registers to the output ports (`to outputs`) |
+| Units | per unit: cells, area, RAM black boxes, timing endpoints, failing endpoints, and the worst setup slack of the paths into its endpoints (`into regs`), of those among them that start at a register or RAM (`reg to reg`), and of the paths from its registers to the output ports (`to outputs`) |
 | Worst paths per unit | the three worst endpoints of each unit, each with its slack, start point, end point and the units that its path crosses in order |
 | Worst setup paths | the ten worst endpoints of the whole run, in the same form |
 | Constraint checks | what `check_setup -verbose` printed, or `none` |
@@ -62,7 +62,16 @@ module share a row (the 8 head windows are one `sqm_head_window` row), and a
 unit's submodules, such as the calendar planes, count toward it. The `sqm_top`
 row holds the logic at the top level itself, and the `outputs` row the paths
 that end at output ports. Areas are in square micrometres, slacks in
-picoseconds.
+picoseconds. Endpoints are counted when a timed path reaches them, so the
+outputs of unloaded gates are left out, and a dash means that no timed path
+exists.
+
+Cells and area come from the flow's statistics (`synth_stat.txt`), summed over
+the instances of each unit by `unit_stat.py`. The slacks come from one timing
+update of the whole netlist, read endpoint by endpoint. The `to outputs` column
+takes the worst path into each output port and gives it to the unit where that
+path starts, so a unit whose paths to the outputs are never the worst at any
+port shows a dash.
 
 In a unit run the unit's ports get the port delays of the block (see Port
 timing), which assumes that every neighbouring unit registers its side. A path
@@ -135,6 +144,7 @@ difference.
 | `constraint.sdc` | clock, port delays, drive and load |
 | `canonicalize.tcl` | merges identical module bodies, turns every RAM wrapper into a black box and keeps the modules that ABC maps one by one |
 | `ram_liberty.py` | writes a Liberty timing model for the black boxes |
+| `unit_stat.py` | sums cells, area and RAM black boxes per unit |
 | `sta.tcl` | OpenSTA timing and the report |
 | `run_synth.sh` | runs the steps above and checks the report |
 | `elab.tcl` | Yosys checks of `make elab` |
