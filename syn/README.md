@@ -79,6 +79,82 @@ that really runs from a register in one unit through logic in another shows up
 in a unit run as an input-to-output path with 20 % of the period. Treat such
 paths with care and confirm them in the full run, which times them whole.
 
+## Results
+
+Both runs below are of the RTL before the calendar rebuild, and slacks are in
+picoseconds at the WC corner and 2,604 ps.
+
+### Default build
+
+`make synth` finished synthesis of the default build in 28 minutes 53 seconds
+(1,471 s of CPU time) with a peak of 1.37 GB in Yosys, 1,116 s of it in ABC.
+The netlist has 2,460,533 cells and 13 RAM black boxes, with 278,718.6 um2 of
+cell area. The cells and area per unit are taken from the flow's statistics:
+
+| Unit | Cells | Area (um2) | RAM black boxes |
+|---|---|---|---|
+| `sqm_admission` | 11,849 | 1,659.2 | 0 |
+| `sqm_calendar` | 1,995,340 | 220,395.4 | 0 |
+| `sqm_departure` | 601 | 94.6 | 0 |
+| `sqm_departure_apply` | 8,138 | 843.9 | 0 |
+| `sqm_departure_fetch` | 5,021 | 594.0 | 0 |
+| `sqm_departure_heads` | 3,804 | 386.8 | 0 |
+| `sqm_departure_tx` | 2,582 | 375.9 | 0 |
+| `sqm_edd` | 9,420 | 1,125.3 | 0 |
+| `sqm_head_window` | 364,216 | 45,391.7 | 0 |
+| `sqm_loss_calib` | 25,967 | 3,537.6 | 0 |
+| `sqm_pushout` | 3,227 | 463.6 | 0 |
+| `sqm_queue_mem` | 3,961 | 518.0 | 13 |
+| `sqm_regs` | 14,576 | 1,913.5 | 0 |
+| `sqm_virtual_time` | 7,775 | 958.3 | 0 |
+| `sqm_walker` | 3,891 | 443.0 | 0 |
+| `sqm_top` | 165 | 17.5 | 0 |
+
+The timing step has not yet completed on this netlist. OpenSTA needs about
+3.3 kB per cell (1.8 GB for the minimum build), which puts the default build at
+about 8.5 GB. Start it only when the machine has that much memory free.
+
+### Minimum build
+
+`make synth BUILD=min` (1,024 flows, 2,048 cells, 2 delay classes, 1,024
+buckets per zone) gives 505,320 cells and 13 RAM black boxes. The timing step
+took 1 minute 42 seconds with a peak of 1.8 GB. The worst setup slack is
+-1,096.1 ps, 11,637 of 38,216 endpoints fail, and the worst hold slack is
+42.9 ps.
+
+| Unit | Cells | Area (um2) | Endpoints | Failing | Into regs | Reg to reg | To outputs |
+|---|---|---|---|---|---|---|---|
+| `sqm_admission` | 11,627 | 1,627.2 | 1,882 | 0 | 733.5 | 944.6 | - |
+| `sqm_calendar` | 254,614 | 28,581.6 | 17,039 | 0 | 252.8 | 252.8 | - |
+| `sqm_departure` | 601 | 94.6 | 141 | 0 | 997.0 | 1179.8 | - |
+| `sqm_departure_apply` | 5,948 | 590.0 | 252 | 0 | 929.3 | 1556.1 | 1041.4 |
+| `sqm_departure_fetch` | 3,805 | 481.9 | 456 | 0 | 877.9 | 1003.2 | - |
+| `sqm_departure_heads` | 2,899 | 287.1 | 0 | 0 | - | - | - |
+| `sqm_departure_tx` | 2,582 | 375.9 | 505 | 0 | 900.6 | 1608.8 | 1206.5 |
+| `sqm_edd` | 4,455 | 527.0 | 128 | 128 | -1049.8 | -1049.8 | - |
+| `sqm_head_window` | 178,136 | 22,286.1 | 11,784 | 11,472 | -1096.1 | -1096.1 | - |
+| `sqm_loss_calib` | 16,350 | 2,241.4 | 2,067 | 0 | 722.6 | 722.6 | - |
+| `sqm_pushout` | 3,225 | 453.9 | 615 | 0 | 818.3 | 1668.8 | 1165.5 |
+| `sqm_queue_mem` | 3,683 | 483.9 | 1,310 | 0 | 668.1 | 1170.7 | 1214.0 |
+| `sqm_regs` | 8,304 | 1,081.4 | 1,062 | 0 | 198.8 | 1043.0 | 1205.0 |
+| `sqm_virtual_time` | 5,045 | 620.4 | 470 | 0 | 834.2 | 834.2 | - |
+| `sqm_walker` | 3,881 | 442.3 | 363 | 0 | 818.5 | 818.5 | - |
+| `sqm_top` | 165 | 17.5 | 0 | 0 | - | - | - |
+| `outputs` | 0 | 0.0 | 142 | 37 | -223.1 | 1041.4 | -223.1 |
+
+The failing paths fall into three groups:
+
+| Endpoints | Worst slack | Start point | End point | Units crossed |
+|---|---|---|---|---|
+| head window entries | -1,096.1 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/g_window[1].u_window/g_entry[7].u_entry/o_entry[*]` | `sqm_queue_mem`, `sqm_departure_apply`, `sqm_virtual_time`, `sqm_head_window` |
+| EDD keys | -1,049.8 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/u_edd/key_r[74]` | `sqm_queue_mem`, `sqm_departure_apply`, `sqm_virtual_time`, `sqm_head_window`, `sqm_edd` |
+| 37 output ports | -223.1 | `i_rst_n` | `o_prdata[27]` | `sqm_regs` |
+
+The first two are one register-to-register path through four units in one
+cycle. The worst of the third is an input-to-output path, which has only 20 %
+of the period. It runs from `i_rst_n` because `sqm_regs` gates `o_prdata`,
+`o_pready` and `o_pslverr` with `i_rst_n`.
+
 ## Run times
 
 Technology mapping in ABC takes most of the time. The second line of the
