@@ -169,14 +169,12 @@ measured on this machine:
 | `sqm_regs`, `sqm_virtual_time` | 13,000 to 14,000 | about 1 minute |
 | `sqm_loss_calib` | 18,800 | 1.5 minutes |
 | `sqm_head_window` | 35,600 | 4 minutes |
-| `sqm_departure` | | over 18 minutes, not finished, ABC starts from 446,000 gates |
-| `sqm_calendar` | | not finished, ABC starts from 926,000 gates |
 
-`sqm_departure` and `sqm_calendar` dominate the full build. Its one run so far
-reached 3.9 GB in Yosys while ABC was mapping the calendar, and was stopped by
-the out-of-memory killer of the shared machine after 53 minutes. Start the full
-build when the machine has several gigabytes free, and give `SYNTH_TIME_LIMIT`
-a larger value when it is loaded.
+`sqm_calendar` and `sqm_departure` dominate the full build. With every module
+body mapped once, the default build finishes in under 30 minutes (see Results).
+The timing step of the default build needs about 8.5 GB, far more than
+synthesis, so start it when the machine has that much free and give
+`SYNTH_TIME_LIMIT` a larger value when the machine is loaded.
 
 ## Port timing
 
