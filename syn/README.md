@@ -81,79 +81,59 @@ paths with care and confirm them in the full run, which times them whole.
 
 ## Results
 
-Both runs below are of the RTL before the calendar rebuild, and slacks are in
-picoseconds at the WC corner and 2,604 ps.
+These figures are of the default build on the RTL before the calendar rebuild.
+`make synth` finished synthesis in 28 minutes 53 seconds (1,471 s of CPU time)
+with a peak of 1.37 GB in Yosys, 1,116 s of it in ABC. The timing step
+(`sta.tcl` on that netlist) took 8 minutes 17 seconds with a peak of 8.2 GB.
+Slacks are in picoseconds at the WC corner and 2,604 ps.
 
-### Default build
+| Figure | Value |
+|---|---|
+| cells | 2,460,533 and 13 RAM black boxes |
+| cell area | 278,718.3 um2 |
+| worst setup slack | -1,350.4 ps |
+| failing setup endpoints | 23,301 of 170,949 |
+| worst hold slack | 49.5 ps |
 
-`make synth` finished synthesis of the default build in 28 minutes 53 seconds
-(1,471 s of CPU time) with a peak of 1.37 GB in Yosys, 1,116 s of it in ABC.
-The netlist has 2,460,533 cells and 13 RAM black boxes, with 278,718.6 um2 of
-cell area. The cells and area per unit are taken from the flow's statistics:
+| Unit | Cells | Area (um2) | RAMs | Endpoints | Failing | Into regs | Reg to reg | To outputs |
+|---|---|---|---|---|---|---|---|---|
+| `sqm_admission` | 11,849 | 1,659.2 | 0 | 1,870 | 0 | 596.7 | 630.4 | - |
+| `sqm_calendar` | 1,995,340 | 220,395.4 | 0 | 135,546 | 55 | -797.3 | -797.3 | - |
+| `sqm_departure` | 601 | 94.6 | 0 | 141 | 0 | 827.5 | 1006.4 | - |
+| `sqm_departure_apply` | 8,138 | 843.9 | 0 | 312 | 0 | 705.9 | 1251.1 | 955.1 |
+| `sqm_departure_fetch` | 5,021 | 594.0 | 0 | 462 | 0 | 702.3 | 800.3 | - |
+| `sqm_departure_heads` | 3,804 | 386.8 | 0 | 0 | 0 | - | - | - |
+| `sqm_departure_tx` | 2,582 | 375.9 | 0 | 505 | 0 | 729.3 | 1402.2 | 1206.5 |
+| `sqm_edd` | 9,420 | 1,125.3 | 0 | 256 | 256 | -1303.8 | -1303.8 | - |
+| `sqm_head_window` | 364,216 | 45,391.7 | 0 | 23,568 | 22,944 | -1350.4 | -1350.4 | - |
+| `sqm_loss_calib` | 25,967 | 3,537.6 | 0 | 3,099 | 0 | 583.3 | 583.3 | - |
+| `sqm_pushout` | 3,227 | 463.6 | 0 | 615 | 0 | 646.6 | 1470.6 | 1165.5 |
+| `sqm_queue_mem` | 3,961 | 518.0 | 13 | 1,416 | 0 | 446.5 | 539.2 | 1246.8 |
+| `sqm_regs` | 14,576 | 1,913.5 | 0 | 1,922 | 9 | -56.7 | 801.1 | 1205.3 |
+| `sqm_virtual_time` | 7,775 | 958.3 | 0 | 732 | 0 | 700.9 | 705.9 | - |
+| `sqm_walker` | 3,891 | 443.0 | 0 | 363 | 0 | 683.7 | 683.7 | - |
+| `sqm_top` | 165 | 17.5 | 0 | 0 | 0 | - | - | - |
+| `outputs` | 0 | 0.0 | 0 | 142 | 37 | -436.8 | 955.1 | -436.8 |
 
-| Unit | Cells | Area (um2) | RAM black boxes |
-|---|---|---|---|
-| `sqm_admission` | 11,849 | 1,659.2 | 0 |
-| `sqm_calendar` | 1,995,340 | 220,395.4 | 0 |
-| `sqm_departure` | 601 | 94.6 | 0 |
-| `sqm_departure_apply` | 8,138 | 843.9 | 0 |
-| `sqm_departure_fetch` | 5,021 | 594.0 | 0 |
-| `sqm_departure_heads` | 3,804 | 386.8 | 0 |
-| `sqm_departure_tx` | 2,582 | 375.9 | 0 |
-| `sqm_edd` | 9,420 | 1,125.3 | 0 |
-| `sqm_head_window` | 364,216 | 45,391.7 | 0 |
-| `sqm_loss_calib` | 25,967 | 3,537.6 | 0 |
-| `sqm_pushout` | 3,227 | 463.6 | 0 |
-| `sqm_queue_mem` | 3,961 | 518.0 | 13 |
-| `sqm_regs` | 14,576 | 1,913.5 | 0 |
-| `sqm_virtual_time` | 7,775 | 958.3 | 0 |
-| `sqm_walker` | 3,891 | 443.0 | 0 |
-| `sqm_top` | 165 | 17.5 | 0 |
-
-The timing step has not yet completed on this netlist. OpenSTA needs about
-3.3 kB per cell (1.8 GB for the minimum build), which puts the default build at
-about 8.5 GB. Start it only when the machine has that much memory free.
-
-### Minimum build
-
-`make synth BUILD=min` (1,024 flows, 2,048 cells, 2 delay classes, 1,024
-buckets per zone) gives 505,320 cells and 13 RAM black boxes. The timing step
-took 1 minute 42 seconds with a peak of 1.8 GB. The worst setup slack is
--1,096.1 ps, 11,637 of 38,216 endpoints fail, and the worst hold slack is
-42.9 ps.
-
-| Unit | Cells | Area (um2) | Endpoints | Failing | Into regs | Reg to reg | To outputs |
-|---|---|---|---|---|---|---|---|
-| `sqm_admission` | 11,627 | 1,627.2 | 1,882 | 0 | 733.5 | 944.6 | - |
-| `sqm_calendar` | 254,614 | 28,581.6 | 17,039 | 0 | 252.8 | 252.8 | - |
-| `sqm_departure` | 601 | 94.6 | 141 | 0 | 997.0 | 1179.8 | - |
-| `sqm_departure_apply` | 5,948 | 590.0 | 252 | 0 | 929.3 | 1556.1 | 1041.4 |
-| `sqm_departure_fetch` | 3,805 | 481.9 | 456 | 0 | 877.9 | 1003.2 | - |
-| `sqm_departure_heads` | 2,899 | 287.1 | 0 | 0 | - | - | - |
-| `sqm_departure_tx` | 2,582 | 375.9 | 505 | 0 | 900.6 | 1608.8 | 1206.5 |
-| `sqm_edd` | 4,455 | 527.0 | 128 | 128 | -1049.8 | -1049.8 | - |
-| `sqm_head_window` | 178,136 | 22,286.1 | 11,784 | 11,472 | -1096.1 | -1096.1 | - |
-| `sqm_loss_calib` | 16,350 | 2,241.4 | 2,067 | 0 | 722.6 | 722.6 | - |
-| `sqm_pushout` | 3,225 | 453.9 | 615 | 0 | 818.3 | 1668.8 | 1165.5 |
-| `sqm_queue_mem` | 3,683 | 483.9 | 1,310 | 0 | 668.1 | 1170.7 | 1214.0 |
-| `sqm_regs` | 8,304 | 1,081.4 | 1,062 | 0 | 198.8 | 1043.0 | 1205.0 |
-| `sqm_virtual_time` | 5,045 | 620.4 | 470 | 0 | 834.2 | 834.2 | - |
-| `sqm_walker` | 3,881 | 442.3 | 363 | 0 | 818.5 | 818.5 | - |
-| `sqm_top` | 165 | 17.5 | 0 | 0 | - | - | - |
-| `outputs` | 0 | 0.0 | 142 | 37 | -223.1 | 1041.4 | -223.1 |
-
-The failing paths fall into three groups:
+Every failing endpoint belongs to one of these paths:
 
 | Endpoints | Worst slack | Start point | End point | Units crossed |
 |---|---|---|---|---|
-| head window entries | -1,096.1 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/g_window[1].u_window/g_entry[7].u_entry/o_entry[*]` | `sqm_queue_mem`, `sqm_departure_apply`, `sqm_virtual_time`, `sqm_head_window` |
-| EDD keys | -1,049.8 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/u_edd/key_r[74]` | `sqm_queue_mem`, `sqm_departure_apply`, `sqm_virtual_time`, `sqm_head_window`, `sqm_edd` |
-| 37 output ports | -223.1 | `i_rst_n` | `o_prdata[27]` | `sqm_regs` |
+| 22,944 in the head windows | -1,350.4 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/g_window[1].u_window/g_entry[7].u_entry/o_entry[10]` | `sqm_queue_mem`, `sqm_departure_apply`, `sqm_virtual_time`, `sqm_head_window` |
+| 256 in `sqm_edd` | -1,303.8 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/u_edd/key_r[13]` | as above, then `sqm_edd` |
+| 55 in the calendar | -797.3 | `u_queue_mem/o_init_done` register | `u_calendar/locate_group_r[0]` | `sqm_queue_mem`, `sqm_head_window`, `sqm_departure_fetch`, `sqm_calendar` |
+| 9 in `sqm_regs` | -56.7 | `i_rst_n` | `u_regs/read_data_r[31]` | `sqm_loss_calib`, `sqm_regs` |
+| 37 output ports | -436.8 | `i_rst_n` | `o_pready` | `sqm_regs` |
 
-The first two are one register-to-register path through four units in one
-cycle. The worst of the third is an input-to-output path, which has only 20 %
-of the period. It runs from `i_rst_n` because `sqm_regs` gates `o_prdata`,
-`o_pready` and `o_pslverr` with `i_rst_n`.
+The first three are register-to-register paths that run through several units
+in one cycle. The last two start at `i_rst_n`, which `sqm_regs` uses
+combinationally in its read data and in `o_prdata`, `o_pready` and
+`o_pslverr`. The output paths have only 20 % of the period because both port
+delays apply.
+
+The minimum build (`make synth BUILD=min`, 505,320 cells) fails on the same
+paths, with a worst setup slack of -1,096.1 ps. Its timing step takes under
+2 minutes and 1.8 GB.
 
 ## Run times
 
@@ -172,9 +152,9 @@ measured on this machine:
 
 `sqm_calendar` and `sqm_departure` dominate the full build. With every module
 body mapped once, the default build finishes in under 30 minutes (see Results).
-The timing step of the default build needs about 8.5 GB, far more than
-synthesis, so start it when the machine has that much free and give
-`SYNTH_TIME_LIMIT` a larger value when the machine is loaded.
+The timing step of the default build needs 8.2 GB, far more than synthesis,
+so start it when the machine has that much free, and give `SYNTH_TIME_LIMIT` a
+larger value when the machine is loaded.
 
 ## Port timing
 
