@@ -131,8 +131,8 @@ combinationally in its read data and in `o_prdata`, `o_pready` and
 `o_pslverr`. The output paths have only 20 % of the period because both port
 delays apply.
 
-The minimum build (`make synth BUILD=min`, 505,320 cells) fails on the same
-paths, with a worst setup slack of -1,096.1 ps. Its timing step takes under
+The minimum build (`make synth BUILD=min`, 505,320 cells) fails on the head
+window, EDD and output paths, with a worst setup slack of -1,096.1 ps. Its timing step takes under
 2 minutes and 1.8 GB.
 
 ## Run times
