@@ -14,7 +14,8 @@ its build folder first, so you can go on editing while it runs.
 
 The flow's log is `flow.log` in that folder, and its reports are under
 `logs/`, `reports/` and `results/`. A unit of 10,000 cells takes about half an
-hour, most of it in detailed routing.
+hour, most of it in detailed routing. On a shared machine, run it under
+`ulimit -v 7000000` so that it stops rather than exhausts the memory.
 
 ## Unit by unit
 
@@ -64,3 +65,14 @@ the same address in the same cycle, and the read data hold while `ren_in` is
 low, as in the wrapper.
 
 ## Results
+
+These layouts are of the RTL before the calendar rebuild. Slacks are the worst
+over the flow's timing at the stage named.
+
+| Unit | Cells | Stage reached | Setup slack | Hold slack | `check_pnr.py` |
+|---|---|---|---|---|---|
+| `sqm_pushout` | 3,705 | global routing | 333.6 ps | 1.4 ps | no result, detailed routing had not finished (379 violations after the first pass) |
+
+`sqm_edd` and `sqm_admission` have not been laid out with this configuration.
+A layout of `sqm_pushout` takes more than 20 minutes on a loaded machine, over
+half of it in detailed routing, and the router peaks at about 1.5 GB.
