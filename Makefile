@@ -51,7 +51,7 @@ FORMAL_DEEP_TARGETS = $(patsubst %.sby,formal-%,$(notdir $(FORMAL_DEEP)))
 	$(LINT_VERILATOR) $(LINT_SLANG) lint-format $(FORMAL_TARGETS)
 
 help:
-	@echo "Targets: lint elab test long formal formal-deep coverage mutants synth gate"
+	@echo "Targets: lint elab test long formal formal-deep coverage mutants synth gate pnr"
 
 check-filelist:
 	@test -f $(FILELIST) || { echo "FAIL: missing $(FILELIST)"; exit 1; }
@@ -181,3 +181,28 @@ gate: check-filelist
 	  $(MAKE) --no-print-directory synth BUILD=min || echo "make synth BUILD=min failed, looking for its netlist"; \
 	fi
 	BUILD_DIR=$(BUILD_DIR)/gate dv/gate/run.sh $(GATE_NETLIST) $(GATE_RAM_PORTS)
+
+# Lay out one unit with the stock flow, by default with the unit's own default
+# parameters (outside CI), for example make pnr UNIT=sqm_edd or
+# make pnr UNIT=sqm_calendar PNR_PARAMS="NUM_CLASSES=4 BUCKETS_PER_ZONE=1024"
+PNR_PARAMS ?=
+PNR_CORES ?= 2
+empty :=
+space := $(empty) $(empty)
+PNR_NAME := $(UNIT)$(if $(PNR_PARAMS),_$(subst $(space),_,$(subst =,,$(strip $(PNR_PARAMS)))))
+PNR_DIR := $(CURDIR)/$(BUILD_DIR)/pnr/$(PNR_NAME)
+
+.PHONY: pnr
+pnr: check-filelist
+	@test -n "$(UNIT)" || { echo "FAIL: give the unit to lay out, for example make pnr UNIT=sqm_edd"; exit 1; }
+	@test -n "$${FLOW_HOME:-}" -a -f "$${FLOW_HOME:-}/Makefile" || { echo "FAIL: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)/src
+	cp -r rtl syn pnr $(PNR_DIR)/src/
+	@echo "laying out $(UNIT) $(or $(PNR_PARAMS),with its default parameters), log in $(PNR_DIR)/flow.log"
+	$(MAKE) --no-print-directory -C $(PNR_DIR) -f $$FLOW_HOME/Makefile \
+	  DESIGN_CONFIG=$(PNR_DIR)/src/pnr/config.mk WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) \
+	  SQM_SRC=$(PNR_DIR)/src SQM_TOP=$(UNIT) \
+	  SQM_TOP_PARAMS="$(subst =, ,$(PNR_PARAMS))" finish >$(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/flow.log; echo "FAIL: the flow stopped, see $(PNR_DIR)/flow.log"; exit 1; }
+	pnr/check_pnr.py $(PNR_DIR) $(UNIT)

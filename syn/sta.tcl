@@ -10,153 +10,141 @@ read_verilog $::env(STA_NETLIST)
 link_design $::env(STA_TOP)
 read_sdc $::env(STA_SDC)
 
+# Put the paths from input ports in a group of their own, so that every
+# endpoint has one slack from registers and one from inputs
+group_path -name inputs -from [all_inputs -no_clocks]
+
 set top $::env(STA_TOP)
+set clock [get_name [lindex [get_clocks *] 0]]
 set report [open $::env(STA_REPORT) w]
 
 proc ps {value} {
+  if {$value >= 1e29} {
+    return -
+  }
   return [format %.1f $value]
 }
 
-# Name the unit of a pin by its instance under the top
-# Leaf cells directly in the top and the ports belong to the top itself.
-proc unit_of {name} {
-  global top units
-  set first [lindex [split $name /] 0]
-  if {[dict exists $units $first]} {
-    return [dict get $units $first]
-  }
-  return $top
+proc family {ref} {
+  return [lindex [split $ref \$] 0]
 }
 
-# Find the units kept as modules of their own
-set units [dict create]
-foreach cell [get_cells *] {
-  if {[get_property $cell is_hierarchical]} {
-    set module [lindex [split [get_property $cell ref_name] \$] 0]
-    dict set units [get_full_name $cell] $module
-  }
+# Read the cells, area and RAMs of each unit
+set units {}
+set file [open $::env(STA_UNITS)]
+while {[gets $file line] >= 0} {
+  lassign $line unit unit_cells unit_area unit_rams
+  lappend units $unit
+  set cells($unit) $unit_cells
+  set area($unit) $unit_area
+  set rams($unit) $unit_rams
 }
-
-# Count cells and area per unit, RAM black boxes apart
-set modules [concat [lsort [dict values $units]] $top]
-foreach module $modules {
-  set cells($module) 0
-  set area($module) 0.0
-  set rams($module) 0
-  set endpoints($module) {}
-}
-set ram_clocks {}
-foreach cell [get_cells -hierarchical *] {
-  if {[get_property $cell is_hierarchical]} {
-    continue
-  }
-  set module [unit_of [get_full_name $cell]]
-  set ref [get_property $cell ref_name]
-  if {![info exists area_of($ref)]} {
-    set lib_cell [get_lib_cells -quiet -of_objects $cell]
-    if {$lib_cell eq ""} {
-      error "[get_full_name $cell] is a $ref, which no Liberty file describes"
-    }
-    set area_of($ref) [get_property $lib_cell area]
-  }
-  if {[string match sqm_ram_* $ref]} {
-    incr rams($module)
-    foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
-      if {[string match */i_clk [get_full_name $pin]]} {
-        lappend ram_clocks $pin
-      } else {
-        lappend endpoints($module) $pin
-      }
-    }
-    continue
-  }
-  incr cells($module)
-  set area($module) [expr {$area($module) + $area_of($ref)}]
-}
-
-# Group the endpoints by unit, and collect the start points inside the design
-foreach pin [all_registers -data_pins] {
-  lappend endpoints([unit_of [get_full_name $pin]]) $pin
-}
-set endpoints(outputs) [all_outputs]
-set internal_starts [concat [all_registers -clock_pins] $ram_clocks]
-
-# Report the whole design
-# Each search frees the paths of the one before, so read them at once.
-set setup_paths [find_timing_paths -path_delay max -group_path_count 1 -endpoint_path_count 1]
-if {[llength $setup_paths] == 0} {
-  error "no constrained setup path in $top"
-}
-set worst_setup [get_property [lindex $setup_paths 0] slack]
-set hold_paths [find_timing_paths -path_delay min -group_path_count 1 -endpoint_path_count 1]
-if {[llength $hold_paths] == 0} {
-  error "no constrained hold path in $top"
-}
-set worst_hold [get_property [lindex $hold_paths 0] slack]
-set failing [llength [find_timing_paths -path_delay max -slack_max 0 \
-  -group_path_count 10000000 -endpoint_path_count 1]]
-set total_cells 0
-set total_area 0.0
-set total_rams 0
-set total_endpoints 0
-foreach module $modules {
-  incr total_cells $cells($module)
-  set total_area [expr {$total_area + $area($module)}]
-  incr total_rams $rams($module)
-  incr total_endpoints [llength $endpoints($module)]
-}
-incr total_endpoints [llength $endpoints(outputs)]
-set period [get_property [get_clocks *] period]
-
-puts $report "== Summary"
-puts $report [format "%-28s %s" "top" $top]
-puts $report [format "%-28s %s ps" "clock period" [ps $period]]
-puts $report [format "%-28s %s ps" "worst setup slack" [ps $worst_setup]]
-puts $report [format "%-28s %d of %d" "failing setup endpoints" $failing $total_endpoints]
-puts $report [format "%-28s %s ps" "worst hold slack" [ps $worst_hold]]
-puts $report [format "%-28s %d" "cells" $total_cells]
-puts $report [format "%-28s %.1f um2" "cell area" $total_area]
-puts $report [format "%-28s %d" "RAM black boxes" $total_rams]
-puts $report ""
-
-# Report each unit by the paths that end in it
-puts $report "== Units"
-puts $report [format "%-18s %9s %10s %5s %9s %8s %9s %9s  %s" \
-  unit cells "area um2" rams endpoints failing slack internal "worst endpoint"]
+close $file
+lappend units outputs
 set cells(outputs) 0
 set area(outputs) 0.0
 set rams(outputs) 0
-foreach module [concat $modules outputs] {
-  set slack -
-  set internal -
-  set endpoint -
-  set unit_failing 0
-  if {[llength $endpoints($module)] > 0} {
-    set path [find_timing_paths -path_delay max -from $internal_starts -to $endpoints($module) \
-      -group_path_count 1 -endpoint_path_count 1]
-    if {[llength $path] > 0} {
-      set internal [ps [get_property [lindex $path 0] slack]]
-    }
-    set path [find_timing_paths -path_delay max -to $endpoints($module) -group_path_count 1 \
-      -endpoint_path_count 1]
-    if {[llength $path] > 0} {
-      set slack [ps [get_property [lindex $path 0] slack]]
-      set endpoint [get_full_name [get_property [lindex $path 0] endpoint]]
-    }
-    set unit_failing [llength [find_timing_paths -path_delay max -to $endpoints($module) -slack_max 0 \
-      -group_path_count 10000000 -endpoint_path_count 1]]
-  }
-  puts $report [format "%-18s %9d %10.1f %5d %9d %8d %9s %9s  %s" $module $cells($module) \
-    $area($module) $rams($module) [llength $endpoints($module)] $unit_failing $slack $internal \
-    $endpoint]
-}
-puts $report ""
 
-# Report the ten worst paths with the units they cross
-puts $report "== Worst setup paths"
-set rank 0
-foreach path [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 \
-  -sort_by_slack] {
+# Name the unit of each instance under the top and under the containers
+# Only these few levels are read, because a walk over every leaf cell of the
+# full-size netlist takes hours and gigabytes.
+set containers {sqm_departure sqm_departure_heads}
+set unit_of_path [dict create]
+proc map_units {pattern} {
+  global containers unit_of_path
+  foreach cell [get_cells -quiet $pattern] {
+    if {![get_property $cell is_hierarchical]} {
+      continue
+    }
+    set path [get_full_name $cell]
+    set module [family [get_property $cell ref_name]]
+    dict set unit_of_path $path $module
+    if {[lsearch -exact $containers $module] >= 0} {
+      map_units $path/*
+    }
+  }
+}
+map_units *
+
+# Name the unit of a pin, an input port or an output port
+proc unit_of {name} {
+  global containers top unit_of_path
+  set parts [split $name /]
+  if {[llength $parts] == 1} {
+    return $top
+  }
+  set unit $top
+  set path ""
+  foreach part [lrange $parts 0 end-2] {
+    set path [expr {$path eq "" ? $part : "$path/$part"}]
+    if {![dict exists $unit_of_path $path]} {
+      break
+    }
+    set unit [dict get $unit_of_path $path]
+    if {[lsearch -exact $containers $unit] < 0} {
+      break
+    }
+  }
+  return $unit
+}
+
+# Read the slack of every endpoint from registers and from inputs
+foreach unit $units {
+  set endpoints($unit) 0
+  set failing($unit) 0
+  set into($unit) 1e30
+  set internal($unit) 1e30
+  set outputs($unit) 1e30
+  set worst($unit) {}
+}
+set output_names [dict create]
+foreach port [all_outputs] {
+  dict set output_names [get_full_name $port] 1
+}
+set total_endpoints 0
+set total_failing 0
+foreach pin [sta::endpoints] {
+  set name [get_full_name $pin]
+  if {[dict exists $output_names $name]} {
+    set unit outputs
+  } else {
+    set unit [unit_of $name]
+  }
+  set from_registers [sta::endpoint_slack $pin $clock max]
+  set from_inputs [sta::endpoint_slack $pin inputs max]
+  set slack [expr {min($from_registers, $from_inputs)}]
+
+  # Skip the outputs of unloaded gates, which are endpoints without a path
+  if {$slack >= 1e29} {
+    continue
+  }
+
+  incr endpoints($unit)
+  incr total_endpoints
+  if {$slack < 0} {
+    incr failing($unit)
+    incr total_failing
+  }
+  set into($unit) [expr {min($into($unit), $slack)}]
+  set internal($unit) [expr {min($internal($unit), $from_registers)}]
+  lappend worst($unit) [list $slack $pin]
+}
+
+# Give each unit the worst path from its registers to an output port
+# The worst path to each output port is taken, so a unit whose paths are
+# never the worst at any port shows no figure.
+foreach path [find_timing_paths -path_delay max -to [all_outputs] \
+  -group_path_count [llength [all_outputs]] -endpoint_path_count 1 -sort_by_slack] {
+  set start [get_full_name [get_property $path startpoint]]
+  set unit [unit_of $start]
+  if {[dict exists $output_names $start] || [llength [split $start /]] == 1} {
+    set unit outputs
+  }
+  set outputs($unit) [expr {min($outputs($unit), [get_property $path slack])}]
+}
+
+# Name the units that a path crosses, in order
+proc crossed_units {path} {
   set crossed {}
   foreach point [get_property $path points] {
     set unit [unit_of [get_full_name [get_property $point pin]]]
@@ -164,9 +152,77 @@ foreach path [find_timing_paths -path_delay max -group_path_count 10 -endpoint_p
       lappend crossed $unit
     }
   }
+  return [join $crossed " > "]
+}
+
+# Give the worst path into one endpoint, over both groups
+proc worst_path_to {pin} {
+  set paths [find_timing_paths -path_delay max -to $pin -group_path_count 1 \
+    -endpoint_path_count 1 -sort_by_slack]
+  return [lindex $paths 0]
+}
+
+# Report the whole design
+set worst_setup [worst_slack -max]
+set worst_hold [worst_slack -min]
+set total_cells 0
+set total_area 0.0
+set total_rams 0
+foreach unit $units {
+  incr total_cells $cells($unit)
+  set total_area [expr {$total_area + $area($unit)}]
+  incr total_rams $rams($unit)
+}
+set period [get_property [get_clocks $clock] period]
+
+puts $report "== Summary"
+puts $report [format "%-28s %s" "top" $top]
+puts $report [format "%-28s %s ps" "clock period" [ps $period]]
+puts $report [format "%-28s %s ps" "worst setup slack" [ps $worst_setup]]
+puts $report [format "%-28s %d of %d" "failing setup endpoints" $total_failing $total_endpoints]
+puts $report [format "%-28s %s ps" "worst hold slack" [ps $worst_hold]]
+puts $report [format "%-28s %d" "cells" $total_cells]
+puts $report [format "%-28s %.1f um2" "cell area" $total_area]
+puts $report [format "%-28s %d" "RAM black boxes" $total_rams]
+puts $report ""
+
+# Report each unit by the paths that end in it, and by those that leave it
+# for the outputs
+puts $report "== Units"
+puts $report [format "%-22s %9s %10s %5s %9s %8s %10s %10s %10s" \
+  unit cells "area um2" rams endpoints failing "into regs" "reg to reg" "to outputs"]
+foreach unit $units {
+  puts $report [format "%-22s %9d %10.1f %5d %9d %8d %10s %10s %10s" $unit $cells($unit) \
+    $area($unit) $rams($unit) $endpoints($unit) $failing($unit) [ps $into($unit)] \
+    [ps $internal($unit)] [ps $outputs($unit)]]
+}
+puts $report ""
+
+# Report the three worst endpoints of each unit
+puts $report "== Worst paths per unit"
+foreach unit $units {
+  if {[llength $worst($unit)] == 0} {
+    continue
+  }
+  puts $report $unit
+  foreach entry [lrange [lsort -real -index 0 $worst($unit)] 0 2] {
+    set path [worst_path_to [lindex $entry 1]]
+    puts $report [format "  slack %s ps  units %s" [ps [get_property $path slack]] \
+      [crossed_units $path]]
+    puts $report "    from [get_full_name [get_property $path startpoint]]"
+    puts $report "    to   [get_full_name [get_property $path endpoint]]"
+  }
+}
+puts $report ""
+
+# Report the ten worst paths with the units they cross
+puts $report "== Worst setup paths"
+set rank 0
+foreach path [lrange [find_timing_paths -path_delay max -group_path_count 10 \
+  -endpoint_path_count 1 -sort_by_slack] 0 9] {
   incr rank
   puts $report [format "%2d  slack %s ps  units %s" $rank [ps [get_property $path slack]] \
-    [join $crossed " > "]]
+    [crossed_units $path]]
   puts $report "    from [get_full_name [get_property $path startpoint]]"
   puts $report "    to   [get_full_name [get_property $path endpoint]]"
 }

@@ -66,6 +66,7 @@ The ports, the slot order and the registers are specified in
 | `make walker-seeds` | `walker_contention` on the seed ranges of `dv/tests/cases/walker_seeds.txt`, 1,000 seeds at the minimum build and 100 at the default build (outside CI, `WALKER_SEEDS_MAX` limits the seeds per build) |
 | `make loss` | the loss-ratio grid at two-to-one overload, 2 and 4 delay classes (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of the default build with the OpenROAD flow (outside CI) |
+| `make pnr UNIT=sqm_edd` | layout of one unit with the OpenROAD flow on ASAP7, checked for routing, DRC and timing at both corners (outside CI, see `pnr/README.md`) |
 
 Every target runs its independent steps in parallel on `nproc` cores. The
 regression runs on Verilator builds with line, branch and cover-point
