@@ -90,7 +90,10 @@ def main():
         re.DOTALL)
     if not unconstrained:
         fail(f"{finish_report.name} has no unconstrained path section")
-    unconstrained_none = "No paths found" in unconstrained.group(1)
+    # The section shows the worst path even when it is constrained
+    section = unconstrained.group(1)
+    unconstrained_none = "No paths found" in section or (
+        "Path Group: unconstrained" not in section and "is unconstrained" not in section)
     rows.append(("unconstrained paths", "none" if unconstrained_none else "some",
                  unconstrained_none))
 

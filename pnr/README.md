@@ -66,13 +66,13 @@ low, as in the wrapper.
 
 ## Results
 
-These layouts are of the RTL before the calendar rebuild. Slacks are the worst
-over the flow's timing at the stage named.
+These layouts are of the RTL before the calendar rebuild, made with
+`make pnr`. Slacks are the worst over the WC and BC corners after routing.
 
-| Unit | Cells | Stage reached | Setup slack | Hold slack | `check_pnr.py` |
-|---|---|---|---|---|---|
-| `sqm_pushout` | 3,705 | global routing | 333.6 ps | 1.4 ps | no result, detailed routing had not finished (379 violations after the first pass) |
+| Unit | Cells | Area (um2) | Router DRC | Setup slack | Hold slack | `check_pnr.py` |
+|---|---|---|---|---|---|---|
+| `sqm_pushout` | 3,705 | 484.8 | 0 | 345.1 ps | 5.1 ps | pass |
 
 `sqm_edd` and `sqm_admission` have not been laid out with this configuration.
-A layout of `sqm_pushout` takes more than 20 minutes on a loaded machine, over
-half of it in detailed routing, and the router peaks at about 1.5 GB.
+The `sqm_pushout` layout took 29 minutes on a loaded machine, over half of it
+in detailed routing, and the router peaked at about 1.5 GB.
