@@ -35,11 +35,15 @@ Switches*.
 | Finish and virtual time | 48 bits, 8 fraction bits | |
 
 * Finish times stamped on head-of-line packets only, per-class virtual time
-  from the packet last removed, exact products with no rounding.
+  from the packet last removed, exact products with no rounding. A weight
+  write reaches every stamp from two slots after it, including packets that
+  are buffered or wait in the input queue.
 * Two calendar zones of buckets per class, two FIFO lists per bucket chosen
   by the finish-time bit below the bucket index, three levels of 16-way
-  summaries and a masked first-set search.
+  summaries kept per word, and a masked first-set search that reads two
+  words.
 * EDD across classes on clamped keys, so due-time wrap cannot hang the choice.
+  The key of a class is the oldest due time of its buffered admissions.
 * Full-mark and threshold pushout from the head of the victim class, with a
   self-calibrating loss weight from per-class load meters and a sequential
   divider.
@@ -65,7 +69,8 @@ The ports, the slot order and the registers are specified in
 | `make long` | the acceptance runs of the exact schedule, 20 seeds with resets under traffic and 10 more without, and the runs of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds, which put the flow and cell counts at opposite ends (outside CI) |
 | `make walker-seeds` | `walker_contention` on the seed ranges of `dv/tests/cases/walker_seeds.txt`, 1,000 seeds at the minimum build and 100 at the default build (outside CI, `WALKER_SEEDS_MAX` limits the seeds per build) |
 | `make loss` | the loss-ratio grid at two-to-one overload, 2 and 4 delay classes (outside CI) |
-| `make synth` | ASAP7 synthesis and timing of the default build with the OpenROAD flow (outside CI) |
+| `make synth` | ASAP7 synthesis and timing of the default build with the OpenROAD flow, one row per unit (outside CI) |
+| `make gate` | the minimum build's netlist from `make synth BUILD=min` in Icarus with the platform's cell models, from X (outside CI) |
 | `make pnr UNIT=sqm_edd` | layout of one unit with the OpenROAD flow on ASAP7, checked for routing, DRC and timing at both corners (outside CI, see `pnr/README.md`) |
 
 Every target runs its independent steps in parallel on `nproc` cores. The

@@ -169,6 +169,7 @@ because they are built far more often than they run.
 | `flow_table_load` | 64-byte packets at 400 % load fill the buffer behind a held MAC, which then runs at line rate. Every 1,000 cycles a flow-table read or write is made, and the writes alternate enabled flows between their weight and half of it. Every access must complete within the bound of section Handshakes, and the test prints the waits and the enqueue rate, which must stay at one per slot. |
 | `flow_table_first_cycle` | A flow-table write and then a read with their access phase in the first cycle after the sweep, each with an enqueue transfer in that cycle. Then a reset is released so that a `CTRL` write has its access phase in cycle 0, with a descriptor offered from cycle 1 that must transfer in cycle `INIT_CYCLES` and a flow-table read that must complete in cycle `INIT_CYCLES + 3`. |
 | `waiting_weight_change`, `waiting_class_change`, `waiting_disable` | With the buffer exactly full behind a held MAC and buffer manager, a descriptor of the flow waits for more than eight slots when its weight, class or enable is written. The class change and the disable must be refused with `PSLVERR` and `ERROR`, the weight change accepted. Then six rounds place the write's completion in cycle w = S(j) + 1 and the flow's transfer in cycle w - 5 to w. Transfers up to w - 3 keep the old entry and make a class change or disable refused, and later ones take the new entry (a class change or a discard as `DISABLED_FLOW`). A transfer from w - 4 on is admitted in slot j + 2 or later, so its stamp takes the new weight, which orders the flow behind a rival flow. |
+| `zone_hold` | Class 0 at a bucket shift of 20 holds Y (inverse weight 100,000 at 4,096 buckets per zone, scaled with the zone, and jumbo packets), whose head lies in zone 1, and A, the last flow of zone 0, near its end. A leaves in slot k_A and a 64-byte packet of the idle flow S is admitted in slot k_S, so that S is stamped into zone 0 while Y is the only visible flow. Twelve rounds vary the gap k_S - k_A from -1 to 3 and what meets the case: a departure in slot k_S + 1, a full pushout in step 3 of slot k_S or of slot k_S + 1, and a threshold discard. The fairness check runs on every removal, with each period starting at the admission. The rounds also expect the class to be held while S is not yet visible (design review R30), which the specification and the RTL do not do yet, so the test fails on its fairness check and is a known failure. |
 | `weight_backlog` | Four flows of class 0 with inverse weights 256, 256, 512 and 768 are kept backlogged behind a MAC at line rate. The first flow, 200 packets deep, is written to 1024 and then to 128. Its share of the transmitted bytes over 800 transmits before the writes and after each must lie within 0.03 of its 1/w over the sum of 1/w of the four flows. Then 20 writes land at random while the flow holds one or two packets. Six rounds place the removal of its head in slot j to j + 3 around a write that completes in S(j) + 1, eight rounds place the transfer of a descriptor of the idle flow in cycle w - 7 to w, and a last write lands while the buffer is held full with packets of the flow buffered and one waiting. Each round checks against a rival flow that the stamp took the new weight exactly when it was computed in slot j + 2 or later. |
 
 ## Register header
@@ -233,6 +234,11 @@ removal, except at the start of a test, where every flow is filled behind a
 held MAC and all periods start together. The tests keep each flow at a
 backlog target and hold the MAC while a flow runs low, so these restarts are
 rare, and the count is printed.
+
+`zone_hold` starts the period of a flow in the slot that admits its first
+packet instead, because the fault it aims at makes a new flow wait before its
+first removal. A removal that was decided before that slot but has not yet
+passed the port is then counted as service already given.
 
 A watchdog fails a run in which nothing moves for 50000 cycles while work is
 pending. At the end of each test the traffic stops, the block drains, and
