@@ -110,3 +110,20 @@ Verification
   room.
 * No test aims a weight write at a flow whose entry is not yet fetched into
   its window (design review R39).
+* These runs were not made on the RTL of this release: ``make loss`` (the
+  42 points of the loss grid), ``make long`` (the 30 seeds of
+  ``dv/tests/cases/long.txt`` and the lines of ``dv/tests/cases/params.txt``),
+  ``make walker-seeds``, ``make gate`` and the full-size ``make synth``. The
+  README gives the figures of each on the RTL that it last ran on.
+* The time of ``.ci/run`` limited to two cores was not measured on this
+  release. The release before took 84 minutes, and this one adds six
+  regression runs and two proofs to it.
+
+Sign-off
+--------
+
+* ``make pnr`` has laid out one unit, ``sqm_pushout``, which passes. The
+  calendar, the head windows, the departure decision and admission, which the
+  slot loop runs through, have no layout yet.
+* The gate-level test has run on a netlist of the minimum build made from
+  the RTL before the merge of the calendar rebuild, not on this RTL.

@@ -92,95 +92,77 @@ Debian packages here. It then runs `make lint`, `make elab`, `make formal`,
 and `make coverage` after `make test`. Each log is kept in `build/ci/`, and
 the last line is the test summary. No run has been moved out of CI.
 
-| Command | Cores | Wall time |
-|---|---|---|
-| `time taskset -c 2-7 .ci/run` | 6 | 27 minutes (1,630 s, 147 minutes of user CPU time), every target passing |
-| `time taskset -c 0,1 .ci/run` | 2 | 84 minutes (5,021 s, 156 minutes of user CPU time), every target passing |
-
-Both runs were made at the same time on clean clones of one commit with an
-empty `HOME`, the two-core run on cores 0 and 1 of the 8-core machine and the
-six-core run on cores 2 to 7. A run on all eight cores was not measured on
-this release. In the six-core run `make test` took 27 minutes and
-`make mutants` 23. In the two-core run the testbench builds shared the two
-cores with the mutants, the proofs and elaboration, so the regression's
-simulations started close to an hour into the run. Most of the CPU time goes to the 124 simulations of the
-regression, the two coverage builds of the testbench (the default size takes
-about 11 minutes of CPU time) and the mutant copies.
+The last measured runs were made on the release before this one, whose CI
+took 27 minutes on six cores (`taskset -c 2-7`) and 84 minutes on two
+(`taskset -c 0,1`). This release adds six regression runs and two proofs, and
+its CI time has not been measured on two cores.
 
 ## Measured results
 
 Each figure names the make target that measured it. All were run on this
-machine. The figures of `make test`, `make coverage`, `make long` and
-`make loss` were measured on the RTL before the walker grants became all-pairs
-compares, the bucket of a packet that takes a pushed-out head's place was
-prepared a cycle ahead and the transmit entry lost its reason field. On this
-RTL, the departure unit test (39 runs), every `min` line of
-`dv/tests/cases/regress.txt` (67 pass, and the listed `loss_ratio` point fails
-as before) and its `default` lines of `lone_flow_rate`, `lone_flow_pushout`,
-`one_flow_per_bucket`, `rate_pushout`, `fairness` and `fairness_bucket_order`
-(6 pass, with the figures below) were run again.
+machine. Unless a row says otherwise, a figure was measured on the RTL of this
+repository, with `dv/run_regress.sh` on builds without coverage counters,
+which run the same lines as `make test`.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 124 runs: 123 pass, 1 known failure (the `loss_ratio` point listed in `dv/tests/cases/known_failures.txt`) | `make test` |
-| Unit tests of the calendar and the loss calibration, conservation assertions in simulation | 6, 4 and 10 runs pass | `make test` |
-| Departure unit test against its own model, 16 cases on 8 classes with 1,024 buckets per zone and 4 classes with 4,096, one removal per slot where a case claims it | 39 runs pass | `make test` (`dv/unit/departure/run.sh`) |
+| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 130 runs: 126 pass, 4 known failures (`min loss_ratio 1`, `flows_max loss_ratio 3`, and `zone_hold` on both builds, listed in `dv/tests/cases/known_failures.txt`) | `make test` (all lines of `dv/tests/cases/regress.txt`) |
+| Unit tests of the calendar and the departure, the departure against its own model with 16 cases on 8 classes with 1,024 buckets per zone and 4 classes with 4,096 | 6 and 39 runs pass | `make test` (`dv/unit/calendar/run.sh`, `dv/unit/departure/run.sh`) |
 | Removals per slot, one backlogged flow of 64-byte packets, MAC always ready | 1.0000 (10,000 in 20,000 cycles), both builds | `make test` (`lone_flow_rate`) |
 | Removals per slot, one flow per bucket in every class | 1.0000, both builds | `make test` (`one_flow_per_bucket`) |
-| Enqueues and departures per cycle, 64-byte packets offered every two cycles, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (one every 2.5804 cycles, 148.81 Mpps), 11,247 pushouts, both builds | `make test` (`rate_pushout`) |
+| Enqueues and departures per cycle, 64-byte packets offered every two cycles, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (one every 2.5804 cycles, 148.81 Mpps), both builds | `make test` (`rate_pushout`) |
 | Removals per slot, one flow of 64-byte packets above the full mark, MAC at 148.8 Mpps with short stalls | 1.0000, with 2,029 (default) and 2,001 (minimum) pushouts between two departures in 10,000 slots | `make test` (`lone_flow_pushout`) |
 | Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | met, the worst pair at 0.87 of the bound on both builds (0.83 in `fairness_bucket_order`, the case of review R13) | `make test` (`fairness`, `fairness_bucket_order`) |
-| Flow-table reads and weight writes every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles (30 reads and 30 writes), 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
+| A flow-table access every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles (30 reads and 30 writes), 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
+| Share of the transmitted bytes of a backlogged flow whose inverse weight is written from 256 to 1,024 and then to 128, against its weight share among four flows | 0.3540, 0.1203 and 0.5217 against 0.3529, 0.1200 and 0.5217 (default), 0.3534, 0.1205 and 0.5213 (minimum), and every stamp takes the new weight from slot j + 2 on | `make test` (`weight_backlog`) |
+| Walker under contention, every class with many flows a bucket or more apart, 300 % load of 64-byte packets, frequent MAC stalls and pushouts, 20,000 packets a seed | target: all 1,000 seeds of the minimum build and all 100 of the default build pass. On the RTL before the calendar rebuild, the weight refresh and the class due queues were merged, 1,000 of 1,000 seeds (1001 to 2000) passed at the minimum build and 100 of 100 (1001 to 1100) at the default build. Not run on this RTL | `make walker-seeds` |
 | Calendar search returns the earliest set bucket half in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
-| Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 steps (to cycle 30 after reset), first packets out, no pushout within the bound | `make formal` |
-| Handle conservation deep enough for pushouts (56 steps at 16 cells) and full discards (175 steps at 136 cells) | not completed: bmc3 was stopped after frame 32 at 16 cells and frame 9 at 136 cells, and the cover runs gave no answer at steps 50 and 170 | `make formal-deep` |
-| Class head presence (`a_head_present`) at 16 flows, 16 cells, 1 delay class, 32 buckets | bounded proof, 34 steps (to cycle 30 after reset), which takes in the slot after the first departure that leaves its class a packet | `make formal` |
-| Class head presence at the same size on abc bmc3 | bounded proof, 60 steps (to cycle 56 after reset), 33 minutes, which takes in two flows of one class (covered at step 35) | `make formal-deep` |
-| Line and branch coverage of the RTL | 99.6 % of lines, 99.4 % of branches (the head window's files `sqm_head_window.sv`, `sqm_head_window_plan.sv` and `sqm_head_window_insert.sv` at 100 %, 100 % and 94.7 % of lines, 100 %, 97.8 % and 98.1 % of branches), 39 of 41 cover points | `make coverage` |
-| Mutants (deliberate one-line faults on copies) | 30 rows. In their last runs, made on the RTL before the walker grants became all-pairs compares, 26 were killed and 3 proved equivalent (m012 and m036 by eqy, m043 by a SymbiYosys miter with a checked invariant). m002, m011, m018 and m045 left the table when the head window was rewritten, m015 and m030 when the calendar gained half bits, and m046 to m051 were drawn in their place. m046 left when the transmit entry lost its unused reason field, and m052 was drawn in its place. m052 alone was run on this RTL, on a copy made with the functions of `scripts/mutants/mutants.py` and a build without separate modules, with `STOP_ON_FAIL=1 dv/run_regress.sh dv/tests/cases/mutant_quick.txt`, and `min registers 5` kills it. m005, m049 and m050 moved with their lines when the head window was split into three files. m036 changes the default of a search start that is now an OR over the granted class, so its proof no longer applies, and it was not run again | `make mutants` |
-| Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types, flow entries written through its field macros | 84 registers (default) and 48 (minimum), every value and access type as the header gives | `make test` (`register_header`) |
-| Completion of an access whose setup phase is cycle 0 after a reset under traffic, 8 resets per run, both builds | register read or write in cycle 1, flow-table read or write in cycle `INIT_CYCLES` + 3, a descriptor valid from cycle 0 transferred in cycle `INIT_CYCLES` | `make test` (`reset_first_cycle`) |
-| Exact schedule at the default build: the 20 acceptance seeds, each with three resets under traffic and 200,000 packets after the last (about 300,000 in all), inverse weights from 1/256 to above 100,000, random MAC stalls | all 20 pass, 0 mismatches, 642 to 1,255 s a seed. The 10 further seeds of the list without resets were not run | `make long` (the 20 reset lines of `dv/tests/cases/long.txt`, split over two runs of `dv/run_regress.sh`) |
-| Walker under contention, every class with many flows a bucket or more apart, 300 % load of 64-byte packets, frequent MAC stalls and pushouts, 20,000 packets a seed, every transfer compared with the model | target: all 1,000 seeds of the minimum build and all 100 of the default build pass. 1,000 of 1,000 seeds (1001 to 2000) pass at the minimum build, 1 to 8 s a seed, and 100 of 100 (1001 to 1100) at the default build, 9 to 23 s a seed | `make walker-seeds` (the seeds of `dv/tests/cases/walker_seeds.txt`, run on the binaries of the regression builds with two jobs) |
-| Mixed parameter ends, every transfer and register read compared with the model: `flows_max` (16,384 flows, 2,048 cells, 4 delay classes, 1,024 buckets) and `cells_max` (1,024 flows, 16,384 cells, 2 delay classes, 4,096 buckets) | 16 of 16 pass, 8 runs on each build, on the RTL before the head window fix of `walker_contention`, the split of the head window and the departure, the merged first-set search and the simpler meter and loss weight reads | `make long` (`dv/tests/cases/params.txt`), run alone with `dv/run_regress.sh` |
-
+| Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 steps, and 24 steps with a one-cycle reset | `make formal` |
+| Every class that holds a visible flow has its head in its window (`a_head_present`), smallest size, two flows | bounded proof, 34 steps (60 steps in `make formal-deep`) | `make formal` |
+| Gate-level test: the minimum build's netlist (534,042 cells, the layout configuration's synthesis of the RTL before the merge of the calendar rebuild, with a model of the register-file tile), started from X in Icarus | every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives. Not run on this RTL | `make gate` |
+| Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types | every value and access type as the header gives, both builds | `make test` (`register_header`) |
+| Line and branch coverage, cover points, mutants | not measured on this RTL. On the RTL before the calendar rebuild the figures were 99.6 % of lines, 99.4 % of branches and 39 of 41 cover points, and 26 of 30 mutants were killed and 3 proved equivalent | `make coverage`, `make mutants` |
+| Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds | not run on this RTL. The 20 acceptance seeds passed on the RTL before the calendar rebuild | `make long` |
 
 ### Timing
 
-`make synth` of the full-size build has not finished (see the known issues).
-These are the unit runs of `make synth UNIT=...` on the current RTL at
-2,604 ps, slow corner. A path from a unit input gets 20 % of the period in a
-unit run, so the paths into outputs, most of which start at inputs, must be
-confirmed by the full run. `sqm_calendar` at its default size and
-`sqm_departure` did not finish synthesis alone. The calendar row is a run at
-the minimum build's size (4 classes, 1,024 buckets per zone), made with
-`syn/run_synth.sh` because `make synth` takes a unit with its default
-parameters only. The same run with one list per bucket gave 123,250 cells,
-+738.7 ps into registers, +1,692.9 ps from register to register and -221.9 ps
-into outputs. The rows of `sqm_head_window`, `sqm_departure_apply` and
-`sqm_queue_mem` were measured before two lists per bucket added the half to
-their positions, and have not been run again. The `sqm_departure_fetch` row is
-the current RTL, with the walker's grants formed by all-pairs compares. With
-the serial chain that they replace, the same run gave 4,971 cells, +343.2 ps
-into registers, +1,433.8 ps from register to register and -706.8 ps into
-outputs (from the held counts to the search tag). The
-`sqm_head_window` row is the whole window before it was split into
-`sqm_head_window`, `sqm_head_window_plan` and `sqm_head_window_insert` and
-before the walker fix of `walker_contention`.
+`make synth` of the default build finishes synthesis in about 29 minutes with
+a peak of 1.4 GB, and its timing step in about 8 minutes with a peak of
+8.2 GB. The only full-size run that finished was made on the RTL before the
+calendar rebuild, the weight refresh and the class due queues. A run on this
+RTL was stopped during synthesis. The table below is from that run (WC
+corner, 2,604 ps, slacks in picoseconds). The unit runs of earlier releases
+were measured on older RTL and are no longer given.
 
-| Unit | Cells | Into registers (ps) | Register to register (ps) | Into outputs (ps) |
+| Unit | Cells | Into registers | Register to register | Into outputs |
 |---|---|---|---|---|
-| `sqm_edd` | 9,838 | +809.3 | +2,288.6 | +728.6 |
-| `sqm_admission` | 11,927 | +555.5 | +1,494.4 | -198.4 |
-| `sqm_loss_calib` | 24,812 | +897.2 | +1,672.0 | +39.5 |
-| `sqm_virtual_time` | 7,751 | +559.1 | +1,626.1 | -423.2 |
-| `sqm_head_window` | 35,636 | +37.3 | +980.2 | -853.2 |
-| `sqm_departure_fetch` | 4,518 | +918.5 | +1,823.2 | -90.1 |
-| `sqm_departure_apply` | 7,866 | +696.6 | +2,027.0 | -444.9 |
-| `sqm_queue_mem` | 3,955 and 13 RAMs | +983.7 | +1,852.1 | +61.6 |
-| `sqm_regs` | 13,927 | +609.7 | +1,663.0 | +128.9 |
-| `sqm_pushout` | 3,254 | +1,246.2 | +2,208.4 | +362.4 |
-| `sqm_calendar` (4 classes, 1,024 buckets per zone) | 239,656 | +674.0 | +1,629.7 | -288.8 |
+| `sqm_admission` | 11,849 | +596.7 | +630.4 | - |
+| `sqm_calendar` | 1,995,340 | -797.3 | -797.3 | - |
+| `sqm_departure` | 601 | +827.5 | +1,006.4 | - |
+| `sqm_departure_apply` | 8,138 | +705.9 | +1,251.1 | +955.1 |
+| `sqm_departure_fetch` | 5,021 | +702.3 | +800.3 | - |
+| `sqm_departure_tx` | 2,582 | +729.3 | +1,402.2 | +1,206.5 |
+| `sqm_edd` | 9,420 | -1,303.8 | -1,303.8 | - |
+| `sqm_head_window` (8 windows) | 364,216 | -1,350.4 | -1,350.4 | - |
+| `sqm_loss_calib` | 25,967 | +583.3 | +583.3 | - |
+| `sqm_pushout` | 3,227 | +646.6 | +1,470.6 | +1,165.5 |
+| `sqm_queue_mem` | 3,961 and 13 RAMs | +446.5 | +539.2 | +1,246.8 |
+| `sqm_regs` | 14,576 | -56.7 | +801.1 | +1,205.3 |
+| `sqm_virtual_time` | 7,775 | +700.9 | +705.9 | - |
+| `sqm_walker` | 3,891 | +683.7 | +683.7 | - |
+| whole block | 2,460,533 and 13 RAMs | -1,350.4 | -1,350.4 | -436.8 |
+
+The block misses timing. The worst paths run from registers of
+`sqm_queue_mem` through `sqm_departure_apply` and `sqm_virtual_time` into the
+head window entries and the EDD keys, and from the head windows through
+`sqm_departure_fetch` into the calendar search, several units in one cycle.
+The paths that start at `i_rst_n` reach `sqm_regs` and the APB outputs without
+a register. `syn/README.md` gives the worst path of each group.
+
+`make pnr UNIT=sqm_pushout` lays out the pushout unit (3,705 cells) with every
+net routed, no DRC violation and +345.1 ps of setup and +5.1 ps of hold slack
+over the WC and BC corners. No other unit has been laid out (see
+`pnr/README.md`).
 
 ### Loss accuracy
 
@@ -193,71 +175,21 @@ it are unreachable. The class spread is the largest over the smallest loss
 rate among the classes of one loss priority, less one. The flow share error is
 the largest relative error of a flow's share of its class's pushouts against
 its share of the offered packets, over the flows with 200 pushouts or more.
-The requirement allows 5 %, 10 % and 5 %. At every load that was checked,
-`LOSS_WEIGHT` equalled the reference model's value and lay within 1.6e-5 of
-the formula computed in double precision from the meters read over APB. The
-grid below was run on the RTL before the head window fix of
-`walker_contention` and was not run again after it. It was also run before
-the EDD key of a class became the oldest due time of its admissions. On the
-RTL with that key, the `min` point at target 8 and mix 1.4 that `make test`
-runs gives a worst flow share error of 6.4 % (372 discards), and the point at
-target 32 and mix 2.0 passes.
+The requirement allows 5 %, 10 % and 5 %.
 
-| Target | Mix | Delay classes | Ratio measured | Bound | Ratio check | Class spread, low / high | Worst flow share error | Loss weight loads checked | Run |
-|---|---|---|---|---|---|---|---|---|---|
-| 8 | 0.3 | 2 | 2.84 | 2.86 | unreachable | 0.2 % / 0.5 % | 111 % | 3 | fail |
-| 8 | 0.5 | 2 | 4.09 | 4.00 | unreachable | 0.1 % / 2.8 % | 299 % | 4 | fail |
-| 8 | 0.8 | 2 | 7.92 | 10.00 | pass | 2.5 % / 3.8 % | 433 % | 5 | fail |
-| 8 | 1.0 | 2 | 8.18 | none | pass | 0.2 % / 2.5 % | 83 % | 6 | fail |
-| 8 | 1.4 | 2 | 7.96 | none | pass | 0.4 % / 2.3 % | 181 % | 7 | fail |
-| 8 | 2.0 | 2 | 7.98 | none | pass | 0.7 % / 0.7 % | 174 % | 8 | fail |
-| 8 | 3.0 | 2 | 8.01 | none | pass | 0.7 % / 1.1 % | 341 % | 11 | fail |
-| 32 | 0.3 | 2 | 2.86 | 2.86 | unreachable | 0.1 % / 4.2 % | 123 % | 3 | fail |
-| 32 | 0.5 | 2 | 4.01 | 4.00 | unreachable | 0.2 % / 3.6 % | 286 % | 4 | fail |
-| 32 | 0.8 | 2 | 10.40 | 10.00 | unreachable | 0.0 % / 0.9 % | 131 % | 6 | fail |
-| 32 | 1.0 | 2 | 31.81 | none | pass | 0.7 % / 0.1 % | 394 % | 14 | fail |
-| 32 | 1.4 | 2 | 32.14 | none | pass | 1.0 % / 0.9 % | 86 % | 18 | fail |
-| 32 | 2.0 | 2 | 32.10 | none | pass | 0.4 % / 0.0 % | 220 % | 24 | fail |
-| 32 | 3.0 | 2 | 31.96 | none | pass | 0.0 % / 0.2 % | 148 % | 35 | fail |
-| 128 | 0.3 | 2 | 2.90 | 2.86 | unreachable | 0.0 % / 2.1 % | 174 % | 3 | fail |
-| 128 | 0.5 | 2 | 4.04 | 4.00 | unreachable | 0.1 % / 1.3 % | 245 % | 4 | fail |
-| 128 | 0.8 | 2 | 9.47 | 10.00 | unreachable | 3.6 % / 0.5 % | 136 % | 5 | fail |
-| 128 | 1.0 | 2 | 42.31 | none | **fail** | 6.7 % / 3.1 % | 154 % | 17 | fail |
-| 128 | 1.4 | 2 | 128.12 | none | pass | 0.2 % / 0.1 % | 66 % | 63 | fail |
-| 128 | 2.0 | 2 | 127.98 | none | pass | 1.3 % / 0.2 % | 210 % | 89 | fail |
-| 128 | 3.0 | 2 | 128.05 | none | pass | 1.0 % / 0.4 % | 120 % | 132 | fail |
-| 8 | 0.3 | 4 | 2.93 | 2.86 | unreachable | 0.0 % / 15.8 % | 203 % | 3 | fail |
-| 8 | 0.5 | 4 | 4.00 | 4.00 | unreachable | 0.2 % / 4.2 % | 318 % | 4 | fail |
-| 8 | 0.8 | 4 | 7.87 | 10.00 | pass | 3.4 % / 5.1 % | 178 % | 5 | fail |
-| 8 | 1.0 | 4 | 7.97 | none | pass | 5.4 % / 4.9 % | 478 % | 6 | fail |
-| 8 | 1.4 | 4 | 8.03 | none | pass | 4.1 % / 3.8 % | 458 % | 7 | fail |
-| 8 | 2.0 | 4 | 8.04 | none | pass | 1.8 % / 3.1 % | 432 % | 8 | fail |
-| 8 | 3.0 | 4 | 7.98 | none | pass | 1.1 % / 3.8 % | 160 % | 11 | fail |
-| 32 | 0.3 | 4 | 2.96 | 2.86 | unreachable | 0.4 % / 4.5 % | 198 % | 3 | fail |
-| 32 | 0.5 | 4 | 3.94 | 4.00 | unreachable | 0.1 % / 3.3 % | 192 % | 3 | fail |
-| 32 | 0.8 | 4 | 10.09 | 10.00 | unreachable | 0.2 % / 1.3 % | 156 % | 6 | fail |
-| 32 | 1.0 | 4 | 31.80 | none | pass | 2.9 % / 1.9 % | 86 % | 14 | fail |
-| 32 | 1.4 | 4 | 31.84 | none | pass | 2.3 % / 0.8 % | 195 % | 18 | fail |
-| 32 | 2.0 | 4 | 31.95 | none | pass | 3.9 % / 1.5 % | 306 % | 24 | fail |
-| 32 | 3.0 | 4 | 32.02 | none | pass | 0.5 % / 0.3 % | 78 % | 35 | fail |
-| 128 | 0.3 | 4 | 2.85 | 2.86 | unreachable | 0.3 % / 13.8 % | 156 % | 3 | fail |
-| 128 | 0.5 | 4 | 4.00 | 4.00 | unreachable | 0.1 % / 4.5 % | 271 % | 4 | fail |
-| 128 | 0.8 | 4 | 10.09 | 10.00 | unreachable | 0.0 % / 5.1 % | 170 % | 6 | fail |
-| 128 | 1.0 | 4 | 91.16 | none | **fail** | 3.4 % / 1.1 % | 295 % | 33 | fail |
-| 128 | 1.4 | 4 | 127.85 | none | pass | 4.1 % / 0.7 % | 235 % | 63 | fail |
-| 128 | 2.0 | 4 | 127.85 | none | pass | 9.2 % / 0.8 % | 220 % | 89 | fail |
-| 128 | 3.0 | 4 | 128.00 | none | pass | 16.9 % / 11.5 % | 52 % | 133 | fail |
-
-No point passes every check. The loss-rate ratio is met at every reachable
-point but target 128 at mix 1, the flow share error misses at every point (52 %
-to 478 %), and the class spread misses at three points with 4 delay classes.
-The causes are in `doc/known_issues.rst`. A few unreachable points measure up
-to 4 % above their bound, which holds for the long run only, because the
-packets that are buffered when the window opens are counted when they leave
-but not as offered. `make loss` was stopped after its first 12 points, and
-the other 30 lines of `dv/tests/cases/loss_grid.txt` were run by
-`dv/run_regress.sh` with three jobs (12 minutes on a shared 8-core machine),
-on the same RTL.
+The grid has not been run on this RTL. On the RTL before the EDD key of a
+class became the oldest due time of its admissions, every reachable point met
+the loss ratio except target 128 at mix 1 (42.3 and 91.2), the flow share error
+missed at every point (52 % to 478 %), and the class spread missed at three
+points with 4 delay classes. Runs of the reference model alone with the new
+key, over the same 42 points, met the loss ratio at every reachable point
+(127.9 at target 128 and mix 1), kept the class spread at or below 8.6 % and
+gave a worst flow share error of 2.6 % to 16.4 %. On this RTL the two points
+that the regression runs with every check, both at target 8 and mix 1.4,
+measure loss ratios of 8.08 (2 delay classes) and 7.91 (4) with class
+spreads of at most 5.8 %, and miss the flow share by 6.4 % (a flow with 372
+discards) and 5.4 % (225 discards). At every load that was checked, `LOSS_WEIGHT` equalled the
+reference model's value.
 
 ## Known issues
 
