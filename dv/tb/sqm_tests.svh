@@ -1016,6 +1016,7 @@ initial begin
     "waiting_class_change": test_waiting(WAIT_CLASS);
     "waiting_disable": test_waiting(WAIT_DISABLE);
     "weight_backlog": test_weight_backlog();
+    "weight_unfetched": test_weight_unfetched();
     "loss_ratio": test_loss_ratio();
     "register_header": test_register_header();
     "reset_first_cycle": test_reset_first_cycle();

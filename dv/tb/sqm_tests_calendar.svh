@@ -322,6 +322,85 @@ task automatic test_walker_contention();  /*verilator no_inline_task*/
   finish_test();
 endtask
 
+// Every class holds spread flows of 64-byte packets, each packet several
+// buckets after the one before, and a few dense flows whose packets stay in
+// one bucket half. Removals run in every slot at 300 % load, so the classes
+// take turns at the walker's one search per slot while dense heads restamp
+// into their own half.
+task automatic test_walker_starved();  /*verilator no_inline_task*/
+  int unsigned flow;
+  int unsigned value;
+  int unsigned spread_flows;
+  int unsigned dense_flows;
+  int unsigned step_max;
+  int unsigned shift;
+  int unsigned unit;
+  int unsigned bound;
+  int unsigned weight;
+  wait_init();
+  write_ok(ADDR_CTRL, 1);
+  spread_flows = 12 + $urandom % 20;
+  dense_flows = 1 + $urandom % 2;
+  step_max = 4 + $urandom % 28;
+  shift = 12 + $urandom % 4;
+  if ($value$plusargs("spread=%d", value)) spread_flows = value;
+  if ($value$plusargs("dense=%d", value)) dense_flows = value;
+  if ($value$plusargs("step_max=%d", value)) step_max = value;
+  if ($value$plusargs("shift=%d", value)) shift = value;
+  unit = (1 << shift) / 64;
+
+  // Spread and dense flows in every class
+  for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+    case ($urandom % 4)
+      0: bound = 0;
+      1: bound = $urandom % 64;
+      2: bound = 64 + $urandom % 256;
+      default: bound = 1024 + $urandom % 4096;
+    endcase
+    write_ok(ADDR_BUCKET_SHIFT + 18'(8 * c), shift);
+    write_ok(ADDR_DELAY_BOUND + 18'(8 * c), bound);
+    for (int unsigned i = 0; i < spread_flows; i++) begin
+      flow = fresh_flow();
+      weight = unit * (1 + $urandom % step_max);
+      if (weight > weight_limit(shift)) weight = weight_limit(shift);
+      write_ok(ADDR_FLOW + 18'(4 * flow), flow_word(1, c, weight));
+      u_fabric.flows.push_back(flow);
+      u_fabric.shares.push_back(1);
+    end
+    for (int unsigned i = 0; i < dense_flows; i++) begin
+      flow = fresh_flow();
+      write_ok(ADDR_FLOW + 18'(4 * flow), flow_word(1, c, 1 + $urandom % 8));
+      u_fabric.flows.push_back(flow);
+      u_fabric.shares.push_back(2);
+    end
+  end
+
+  // Overload the port so that pushouts fill the slots the MAC leaves
+  u_fabric.length_mode = 1;
+  u_fabric.fixed_length = 64;
+  u_fabric.burst_mean = 1;
+  u_fabric.load_percent = 300;
+  u_mac.paced = 0;
+  u_mac.stall_permille = 100;
+  u_mac.max_stall = 20;
+  if ($value$plusargs("load=%d", value)) u_fabric.load_percent = value;
+  if ($value$plusargs("mac_stall=%d", value)) u_mac.stall_permille = value;
+  tb_note($sformatf(
+          "%0d spread flows (steps of up to %0d buckets) and %0d dense flows per class, %s",
+          spread_flows,
+          step_max,
+          dense_flows,
+          $sformatf(
+              "bucket shift %0d, load %0d%%, MAC stalls %0d per mille",
+              shift,
+              u_fabric.load_percent,
+              u_mac.stall_permille
+          )
+          ));
+  run_traffic(packets);
+  finish_test();
+endtask
+
 // One flow alone in class 0, its packets spaced so that one is often admitted in
 // the slot that sends the one before, which empties the flow and its class. The
 // new stamp from V = 0 then lands in the list that the flow has just left, and
@@ -360,6 +439,7 @@ task automatic run_calendar_test(string name);
     "window_insert_behind": test_window_insert_behind();
     "bucket_clear_search": test_bucket_clear_search();
     "walker_contention": test_walker_contention();
+    "walker_starved": test_walker_starved();
     "own_tail_refill": test_own_tail_refill();
     default: run_zone_test(name);
   endcase

@@ -431,3 +431,167 @@ task automatic test_weight_backlog();  /*verilator no_inline_task*/
   weight_phase_blocked();
   finish_test();
 endtask
+
+// Flows of class 0 ahead of the unfetched flow, counted in head window entries
+localparam int unsigned UNFETCHED_WINDOW = 8;
+localparam int unsigned UNFETCHED_PACKETS = 4;
+int unsigned unfetched_rivals[$];
+
+// First removal of the flow after a write, from the model
+bit unfetched_watch = 0;
+longint unfetched_first_slot = -1;
+longint unfetched_seen_slot = -1;
+
+always @(negedge clk) begin
+  if (rst_n && unfetched_watch && unfetched_first_slot < 0 &&
+      u_scoreboard.model.removed_slot[weight_flow] != unfetched_seen_slot)
+    unfetched_first_slot = u_scoreboard.model.removed_slot[weight_flow];
+end
+
+// Rounds of each relation between the write slot j and the flow's first removal slot k
+int unsigned unfetched_before = 0;
+int unsigned unfetched_edge = 0;
+int unsigned unfetched_after = 0;
+
+// The flow's packets wait behind a held MAC, in bucket 1 behind the first
+// packets of every rival, so that its entry is not in the head window. The MAC
+// is released in cycle release_cycle and drains one packet per slot, and the write
+// completes in the second cycle of a slot near it, before or after the walker
+// fetches the flow. Every stamp of the flow must follow the rule of slot
+// j + WEIGHT_LATENCY, which the scoreboard checks against the model.
+task automatic unfetched_round(int unsigned rivals, int offset, int unsigned weight);
+  longint release_cycle;
+  longint write_end;
+  longint slot_j;
+  longint slot_k;
+
+  // Queue the rivals first, one packet of each in turn, then the flow
+  weight_restore(256);
+  use_tx_credits(weight_filler);
+  for (int unsigned n = 0; n < UNFETCHED_PACKETS; n++)
+  for (int unsigned i = 0; i < rivals; i++) u_fabric.send_any(unfetched_rivals[i], 64 + 8 * n);
+  for (int unsigned n = 0; n < UNFETCHED_PACKETS; n++)
+  u_fabric.send_any(weight_flow, 64 + $urandom % 64);
+  wait_cycles(20);
+  if (u_scoreboard.model.flow_count[weight_flow] != UNFETCHED_PACKETS)
+    tb_fail($sformatf(
+            "cycle=%0d %0d packets of the flow buffered, expected %0d",
+            now_cycle(),
+            u_scoreboard.model.flow_count[weight_flow],
+            UNFETCHED_PACKETS
+            ));
+
+  // Release the MAC and place the write around it
+  release_cycle = weight_slot_end(40);
+  write_end = release_cycle + 2 * longint'(offset);
+  if (write_end < table_cycle + 8) tb_fail("write planned too early");
+  slot_j = weight_slot_of(write_end);
+  unfetched_seen_slot = u_scoreboard.model.removed_slot[weight_flow];
+  unfetched_first_slot = -1;
+  unfetched_watch = 1;
+  fork
+    weight_write_at(write_end, weight);
+    begin
+      wait_table_cycle(release_cycle - 1);
+      u_mac.hold = 0;
+    end
+  join
+  drain_all();
+  unfetched_watch = 0;
+  slot_k = unfetched_first_slot;
+  if (slot_k < 0) tb_fail($sformatf("cycle=%0d the flow never left", now_cycle()));
+
+  // Count where the first restamp falls against the write
+  if (slot_k < slot_j + WEIGHT_LATENCY - 1) unfetched_before++;
+  else if (slot_k <= slot_j + WEIGHT_LATENCY) unfetched_edge++;
+  else unfetched_after++;
+  tb_note($sformatf(
+          "%0d rivals, weight %0d written in slot %0d, first removal of the flow in slot j %s %0d",
+          rivals,
+          weight,
+          slot_j,
+          (slot_k >= slot_j) ? "+" : "-",
+          (slot_k >= slot_j) ? slot_k - slot_j : slot_j - slot_k
+          ));
+endtask
+
+// Random traffic of the flow and its rivals at full load, with the flow's
+// weight rewritten at random points while its backlog sits behind the window
+task automatic unfetched_load(int unsigned writes);
+  int unsigned limit;
+  int unsigned weights[5];
+  limit = weight_limit(WEIGHT_SHIFT);
+  weights = '{32, 256, 700, 1024, limit};
+  tb_note($sformatf("random traffic: %0d writes under load", writes));
+  u_fabric.flows.delete();
+  u_fabric.shares.delete();
+  u_fabric.flows.push_back(weight_flow);
+  u_fabric.shares.push_back(4 * unfetched_rivals.size());
+  foreach (unfetched_rivals[i]) begin
+    u_fabric.flows.push_back(unfetched_rivals[i]);
+    u_fabric.shares.push_back(4);
+  end
+  u_fabric.length_mode = 2;
+  u_fabric.min_length = 64;
+  u_fabric.max_length = 256;
+  u_fabric.burst_mean = 4;
+  u_fabric.load_percent = 105;
+  u_mac.hold = 0;
+  u_mac.paced = 1;
+  u_mac.stall_permille = 5;
+  u_mac.max_stall = 20;
+  u_fabric.running = 1;
+  for (int unsigned i = 0; i < writes; i++) begin
+    wait_cycles(60 + $urandom % 240);
+    weight_write_at(weight_slot_end(8 + $urandom % 3), weights[$urandom%5]);
+  end
+  u_fabric.running = 0;
+  u_mac.stall_permille = 0;
+  drain_all();
+endtask
+
+// Writes to a flow whose packets sit behind many others of its class
+task automatic test_weight_unfetched();  /*verilator no_inline_task*/
+  int unsigned limit;
+  int unsigned weights[3];
+  int unsigned rounds;
+  wait_init();
+  write_ok(ADDR_CTRL, 1);
+  write_ok(ADDR_BUCKET_SHIFT, WEIGHT_SHIFT);
+  weight_flow = fresh_flow();
+  weight_filler = fresh_flow();
+  for (int unsigned i = 0; i < 2 * UNFETCHED_WINDOW; i++) unfetched_rivals.push_back(fresh_flow());
+  write_ok(ADDR_FLOW + 18'(4 * weight_flow), weight_word(256));
+  foreach (unfetched_rivals[i])
+    write_ok(ADDR_FLOW + 18'(4 * unfetched_rivals[i]), weight_word(256));
+  write_ok(ADDR_FLOW + 18'(4 * weight_filler), flow_word(1, 1, 256));
+  u_bufmgr.busy_permille = 0;
+  limit = weight_limit(WEIGHT_SHIFT);
+  weights = '{64, 1024, limit};
+
+  // Sweep the write from before the release to past the flow's first removal
+  rounds = 0;
+  for (int unsigned rivals = UNFETCHED_WINDOW; rivals <= 2 * UNFETCHED_WINDOW;
+       rivals += UNFETCHED_WINDOW / 2) begin
+    tb_note($sformatf("%0d rivals ahead of the flow in class 0", rivals));
+    for (int offset = -4; offset <= int'(rivals) + 6; offset++) begin
+      unfetched_round(rivals, offset, weights[rounds%3]);
+      rounds++;
+    end
+  end
+  tb_note($sformatf(
+          "%0d rounds: first removal before slot j + %0d in %0d, at j + %0d or j + %0d in %0d, later in %0d",
+          rounds,
+          WEIGHT_LATENCY - 1,
+          unfetched_before,
+          WEIGHT_LATENCY - 1,
+          WEIGHT_LATENCY,
+          unfetched_edge,
+          unfetched_after
+          ));
+  if (unfetched_before == 0 || unfetched_edge == 0 || unfetched_after == 0)
+    tb_fail("the writes did not fall on every side of the flow's first removal");
+  weight_restore(256);
+  unfetched_load(40);
+  finish_test();
+endtask
