@@ -165,12 +165,14 @@ because they are built far more often than they run.
 | `window_insert_behind` | 24 to 39 flows of class 0 with inverse weights from 1/4 to 16, on-off arrivals at 110 % load and short MAC stalls, so that new heads and restamps land behind the head window's last entry while the walker searches beyond it. It aims at `cp_search_missed_insert`, which a coverage run at the minimum size did not reach. |
 | `bucket_clear_search` | 32 to 63 flows of class 0, one packet at a time each in a bucket of its own, at 90 % load with the MAC always ready, so that removals clear buckets while the walker searches. It aims at `cp_search_clear_race`, which a coverage run at the minimum size did not reach. |
 | `walker_contention` | Every class holds 16 to 47 flows (the last class 4 to 19) of 64-byte packets, each packet one to six buckets after the one before, and the last class also holds one to four flows of which many packets fit in one bucket half. The last class has a delay bound of 0 and the others one random bound below 64. The load is 300 % and the MAC, unpaced, stalls for up to 20 cycles on 100 draws per 1000 cycles, so the buffer fills and pushouts start while the classes compete for the walker's one fetch and one search per slot. Seed 221 at the minimum size places a stamp before a late restamp that the walker lists next (`cp_stamp_before_late_lister`). |
+| `walker_starved` | Every class holds 12 to 31 spread flows of 64-byte packets, each packet 1 to S buckets after the one before, where S is drawn from 4 to 31 and capped by the largest inverse weight that passes the check (7 buckets at 1,024 buckets per zone), and one or two dense flows whose packets stay in one bucket half. Each class draws its delay bound from 0, below 64, 64 to 319 or 1,024 to 5,119 cycles. The load is 300 % and the MAC, unpaced, stalls for up to 20 cycles on 100 draws per 1000 cycles, so pushouts fill the slots that the MAC leaves and the classes take turns at the walker's one search per slot while dense heads restamp into their own half. `+spread=N`, `+dense=N`, `+step_max=N` and `+shift=N` override the draws. It aims at `cp_search_missed_insert`, which needs a class whose window has shrunk to one entry, the last list that the walker found, while its search for the flows behind it is still pending. The coverage run of its two lines did not reach it (see `dv/coverage/known_shortfalls.txt`). |
 | `own_tail_refill` | One flow alone in class 0 at buckets of 64 bytes, 600 packets of 64 to 127 bytes spaced two to five cycles apart with the MAC always ready, so that a packet is often admitted in the slot that sends the one before. That departure empties the flow and its class, and the new stamp lands in the list that the flow has just left, whose bucket last still names the flow. The test fails if this never happens. |
 | `flow_table_load` | 64-byte packets at 400 % load fill the buffer behind a held MAC, which then runs at line rate. Every 1,000 cycles a flow-table read or write is made, and the writes alternate enabled flows between their weight and half of it. Every access must complete within the bound of section Handshakes, and the test prints the waits and the enqueue rate, which must stay at one per slot. |
 | `flow_table_first_cycle` | A flow-table write and then a read with their access phase in the first cycle after the sweep, each with an enqueue transfer in that cycle. Then a reset is released so that a `CTRL` write has its access phase in cycle 0, with a descriptor offered from cycle 1 that must transfer in cycle `INIT_CYCLES` and a flow-table read that must complete in cycle `INIT_CYCLES + 3`. |
 | `waiting_weight_change`, `waiting_class_change`, `waiting_disable` | With the buffer exactly full behind a held MAC and buffer manager, a descriptor of the flow waits for more than eight slots when its weight, class or enable is written. The class change and the disable must be refused with `PSLVERR` and `ERROR`, the weight change accepted. Then six rounds place the write's completion in cycle w = S(j) + 1 and the flow's transfer in cycle w - 5 to w. Transfers up to w - 3 keep the old entry and make a class change or disable refused, and later ones take the new entry (a class change or a discard as `DISABLED_FLOW`). A transfer from w - 4 on is admitted in slot j + 2 or later, so its stamp takes the new weight, which orders the flow behind a rival flow. |
 | `zone_hold` | Class 0 at a bucket shift of 20 holds Y (inverse weight 100,000 at 4,096 buckets per zone, scaled with the zone, and jumbo packets), whose head lies in zone 1, and A, the last flow of zone 0, near its end. A leaves in slot k_A and a 64-byte packet of the idle flow S is admitted in slot k_S, so that S is stamped into zone 0 while Y is the only visible flow. Twelve rounds vary the gap k_S - k_A from -1 to 3 and what meets the case: a departure in slot k_S + 1, a full pushout in step 3 of slot k_S or of slot k_S + 1, and a threshold discard. The fairness check runs on every removal, with each period starting at the admission. The rounds also expect the class to be held while S is not yet visible (design review R30), which the specification and the RTL do not do yet, so the test fails on its fairness check and is a known failure. |
 | `weight_backlog` | Four flows of class 0 with inverse weights 256, 256, 512 and 768 are kept backlogged behind a MAC at line rate. The first flow, 200 packets deep, is written to 1024 and then to 128. Its share of the transmitted bytes over 800 transmits before the writes and after each must lie within 0.03 of its 1/w over the sum of 1/w of the four flows. Then 20 writes land at random while the flow holds one or two packets. Six rounds place the removal of its head in slot j to j + 3 around a write that completes in S(j) + 1, eight rounds place the transfer of a descriptor of the idle flow in cycle w - 7 to w, and a last write lands while the buffer is held full with packets of the flow buffered and one waiting. Each round checks against a rival flow that the stamp took the new weight exactly when it was computed in slot j + 2 or later. |
+| `weight_unfetched` | One flow of class 0 holds four packets in bucket 1 behind the first packets of 8, 12 or 16 rival flows, so that its entry is not in the head window, while a held MAC keeps every transmit credit. The MAC is then released, so that the class drains one packet per slot, and a weight write to the flow (to 64, 1024 or the largest weight that passes the check) completes in the second cycle of a slot from 4 slots before the release to past the flow's first removal, one slot later in each round. The write therefore falls before, in and after the slot of the walker's fetch of the flow, and before and after its first restamp. The scoreboard checks every stamp of the flow against the model, which applies the new weight from slot j + `WEIGHT_LATENCY` on. The test fails unless the first removal falls before slot j + 1 in some rounds, in slot j + 1 or j + 2 in others, and later in the rest. A last phase sends random traffic of the flow and 16 rivals at 105 % load, with the flow's weight rewritten 40 times. |
 
 ## Register header
 
