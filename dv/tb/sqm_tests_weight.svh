@@ -442,6 +442,7 @@ bit unfetched_watch = 0;
 longint unfetched_first_slot = -1;
 longint unfetched_seen_slot = -1;
 
+// Note the slot of that removal
 always @(negedge clk) begin
   if (rst_n && unfetched_watch && unfetched_first_slot < 0 &&
       u_scoreboard.model.removed_slot[weight_flow] != unfetched_seen_slot)
@@ -454,10 +455,10 @@ int unsigned unfetched_edge = 0;
 int unsigned unfetched_after = 0;
 
 // The flow's packets wait behind a held MAC, in bucket 1 behind the first
-// packets of every rival, so that its entry is not in the head window. The MAC
-// is released in cycle release_cycle and drains one packet per slot, and the write
-// completes in the second cycle of a slot near it, before or after the walker
-// fetches the flow. Every stamp of the flow must follow the rule of slot
+// packets of every rival, so that its entry is not in the head window. The
+// released MAC drains one packet per slot, and the write completes in the
+// second cycle of a slot near the release, before or after the walker fetches
+// the flow. Every stamp of the flow must follow the rule of slot
 // j + WEIGHT_LATENCY, which the scoreboard checks against the model.
 task automatic unfetched_round(int unsigned rivals, int offset, int unsigned weight);
   longint release_cycle;
