@@ -447,9 +447,11 @@ requirements.
      - It was not stated where the products of an entry fetched after a
        weight write come from, so a removal in slot j + 1 could use the new
        weight or one in slot j + 2 the old one.
-     - open
+     - low
      - A fetch reads the weight in phase A of its slot s, the entry can first
        be removed in slot s + 2, and a fetch in flight at the write takes the
        new weight (microarchitecture, Weight writes).
-     - Not aimed by a test. ``weight_backlog`` writes only to flows whose
-       entries are held.
+     - ``weight_unfetched`` (a write in every slot from before the walker
+       fetches a flow that waits behind 8, 12 or 16 flows of its class to
+       after the flow's first restamp, and 40 writes under random traffic at
+       105 % load).

@@ -94,9 +94,14 @@ Verification
   an idle walker holds every flow of its class, and such an insert is placed
   by the branch for a class whose flows are all held. That is an argument,
   not a proof, so the branch is kept. A search that starts after the insert
-  needs a removal that empties the window while the search is pending, which
-  happens only while other classes take the walker's searches, and no test
-  aims at it. ``cp_search_clear_race`` cannot happen at the top level,
+  needs a class whose window holds only the last list that the walker found,
+  a removal of that entry while the search for the flows behind it is still
+  pending, and an insert into the same bucket half in that slot. An insert
+  anywhere else would leave the class without a head and fail
+  ``a_head_present``, so the arm is reached only where the walker falls
+  behind by a whole window. ``walker_starved`` aims at it with dense heads in
+  every class at 300 % load, and neither it nor ``window_insert_behind`` nor
+  ``walker_contention`` reached it. ``cp_search_clear_race`` cannot happen at the top level,
   because searches are issued in phase A and clears in phase B. The calendar
   unit test reaches it.
 * The conservation proof in CI is bounded at 34 steps, which reaches only the
@@ -108,8 +113,6 @@ Verification
 * The departure unit testbench plays the admission unit, so it never sends
   an invalid descriptor, a threshold pushout or a candidate that waits for
   room.
-* No test aims a weight write at a flow whose entry is not yet fetched into
-  its window (design review R39).
 * These runs were not made on the RTL of this release: ``make loss`` (the
   42 points of the loss grid), ``make long`` (the 30 seeds of
   ``dv/tests/cases/long.txt`` and the lines of ``dv/tests/cases/params.txt``),
