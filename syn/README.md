@@ -131,9 +131,12 @@ combinationally in its read data and in `o_prdata`, `o_pready` and
 `o_pslverr`. The output paths have only 20 % of the period because both port
 delays apply.
 
-The minimum build (`make synth BUILD=min`, 505,320 cells) fails on the head
-window, EDD and output paths, with a worst setup slack of -1,096.1 ps. Its timing step takes under
-2 minutes and 1.8 GB.
+The minimum build (`make synth BUILD=min`, 454,770 cells and 17 RAM black
+boxes) misses timing by 1,085.9 ps. Of its 39,950 setup endpoints, 12,478 fail,
+11,952 of them in the head windows, 522 in the calendar and 4 in `sqm_edd`,
+and every output port meets its constraint. Its synthesis took 15 minutes
+13 seconds (702 s of CPU time) with a peak of 0.5 GB, and its timing step
+130 s with a peak of 1.7 GB.
 
 ## Run times
 
