@@ -81,55 +81,66 @@ paths with care and confirm them in the full run, which times them whole.
 
 ## Results
 
-These figures are of the default build on the RTL before the calendar rebuild.
-`make synth` finished synthesis in 28 minutes 53 seconds (1,471 s of CPU time)
-with a peak of 1.37 GB in Yosys, 1,116 s of it in ABC. The timing step
-(`sta.tcl` on that netlist) took 8 minutes 17 seconds with a peak of 8.2 GB.
-Slacks are in picoseconds at the WC corner and 2,604 ps.
+These figures are of the default build on the RTL of this repository.
+`make synth` finished synthesis in 33 minutes 47 seconds (1,816 s of CPU time)
+with a peak of 1.46 GB in Yosys, 1,252 s of it in ABC. The timing step
+(`sta.tcl` on that netlist) took 6 minutes 37 seconds with a peak of 6.5 GB.
+Other jobs were running on the machine during both steps. Slacks are in
+picoseconds at the WC corner and 2,604 ps.
 
 | Figure | Value |
 |---|---|
-| cells | 2,460,533 and 13 RAM black boxes |
-| cell area | 278,718.3 um2 |
-| worst setup slack | -1,350.4 ps |
-| failing setup endpoints | 23,301 of 170,949 |
-| worst hold slack | 49.5 ps |
+| cells | 1,780,301 and 17 RAM black boxes |
+| cell area | 226,302.8 um2 |
+| worst setup slack | -1,664.5 ps |
+| failing setup endpoints | 159,408 of 173,514 |
+| worst hold slack | 48.3 ps |
 
 | Unit | Cells | Area (um2) | RAMs | Endpoints | Failing | Into regs | Reg to reg | To outputs |
 |---|---|---|---|---|---|---|---|---|
-| `sqm_admission` | 11,849 | 1,659.2 | 0 | 1,870 | 0 | 596.7 | 630.4 | - |
-| `sqm_calendar` | 1,995,340 | 220,395.4 | 0 | 135,546 | 55 | -797.3 | -797.3 | - |
-| `sqm_departure` | 601 | 94.6 | 0 | 141 | 0 | 827.5 | 1006.4 | - |
-| `sqm_departure_apply` | 8,138 | 843.9 | 0 | 312 | 0 | 705.9 | 1251.1 | 955.1 |
-| `sqm_departure_fetch` | 5,021 | 594.0 | 0 | 462 | 0 | 702.3 | 800.3 | - |
-| `sqm_departure_heads` | 3,804 | 386.8 | 0 | 0 | 0 | - | - | - |
-| `sqm_departure_tx` | 2,582 | 375.9 | 0 | 505 | 0 | 729.3 | 1402.2 | 1206.5 |
-| `sqm_edd` | 9,420 | 1,125.3 | 0 | 256 | 256 | -1303.8 | -1303.8 | - |
-| `sqm_head_window` | 364,216 | 45,391.7 | 0 | 23,568 | 22,944 | -1350.4 | -1350.4 | - |
-| `sqm_loss_calib` | 25,967 | 3,537.6 | 0 | 3,099 | 0 | 583.3 | 583.3 | - |
-| `sqm_pushout` | 3,227 | 463.6 | 0 | 615 | 0 | 646.6 | 1470.6 | 1165.5 |
-| `sqm_queue_mem` | 3,961 | 518.0 | 13 | 1,416 | 0 | 446.5 | 539.2 | 1246.8 |
-| `sqm_regs` | 14,576 | 1,913.5 | 0 | 1,922 | 9 | -56.7 | 801.1 | 1205.3 |
-| `sqm_virtual_time` | 7,775 | 958.3 | 0 | 732 | 0 | 700.9 | 705.9 | - |
-| `sqm_walker` | 3,891 | 443.0 | 0 | 363 | 0 | 683.7 | 683.7 | - |
-| `sqm_top` | 165 | 17.5 | 0 | 0 | 0 | - | - | - |
-| `outputs` | 0 | 0.0 | 0 | 142 | 37 | -436.8 | 955.1 | -436.8 |
+| `sqm_admission` | 12,097 | 1,688.9 | 0 | 1,838 | 0 | 656.2 | 695.1 | - |
+| `sqm_calendar` | 1,250,559 | 159,850.8 | 0 | 135,546 | 135,454 | -1058.9 | -1058.9 | - |
+| `sqm_departure` | 557 | 85.3 | 0 | 127 | 0 | 950.8 | 1062.3 | - |
+| `sqm_departure_apply` | 11,056 | 1,224.7 | 0 | 488 | 0 | 629.2 | 629.2 | 957.2 |
+| `sqm_departure_fetch` | 7,461 | 918.7 | 0 | 624 | 0 | 645.4 | 645.4 | - |
+| `sqm_departure_heads` | 8,267 | 797.3 | 0 | 0 | 0 | - | - | - |
+| `sqm_departure_refresh` | 9,216 | 1,140.3 | 0 | 487 | 0 | 85.7 | 85.7 | - |
+| `sqm_departure_tx` | 2,439 | 345.8 | 0 | 478 | 0 | 853.9 | 1460.1 | 1194.0 |
+| `sqm_due_queue` | 6,076 | 844.6 | 2 | 1,135 | 0 | 720.8 | 1270.7 | - |
+| `sqm_edd` | 5,850 | 727.6 | 0 | 256 | 8 | -1479.9 | -1479.9 | - |
+| `sqm_head_window` | 406,952 | 50,772.0 | 0 | 24,144 | 23,904 | -1664.5 | -1664.5 | - |
+| `sqm_loss_calib` | 26,092 | 3,542.8 | 0 | 3,099 | 0 | 533.3 | 533.3 | - |
+| `sqm_pushout` | 3,227 | 463.6 | 0 | 615 | 0 | 771.5 | 1362.0 | 1165.5 |
+| `sqm_queue_mem` | 3,955 | 515.2 | 15 | 1,450 | 1 | -135.2 | -135.2 | 1204.1 |
+| `sqm_regs` | 14,265 | 1,906.7 | 0 | 1,922 | 0 | 75.8 | 668.6 | 1241.7 |
+| `sqm_virtual_time` | 7,654 | 949.6 | 0 | 732 | 0 | 590.5 | 590.5 | - |
+| `sqm_walker` | 4,410 | 510.0 | 0 | 431 | 4 | -276.1 | -276.1 | - |
+| `sqm_top` | 168 | 18.9 | 0 | 0 | 0 | - | - | - |
+| `outputs` | 0 | 0.0 | 0 | 142 | 37 | -296.9 | 957.2 | -296.9 |
 
-Every failing endpoint belongs to one of these paths:
+The failing endpoints lie in six groups. The table gives the worst path into
+each group.
 
 | Endpoints | Worst slack | Start point | End point | Units crossed |
 |---|---|---|---|---|
-| 22,944 in the head windows | -1,350.4 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/g_window[1].u_window/g_entry[7].u_entry/o_entry[10]` | `sqm_queue_mem`, `sqm_departure_apply`, `sqm_virtual_time`, `sqm_head_window` |
-| 256 in `sqm_edd` | -1,303.8 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/u_edd/key_r[13]` | as above, then `sqm_edd` |
-| 55 in the calendar | -797.3 | `u_queue_mem/o_init_done` register | `u_calendar/locate_group_r[0]` | `sqm_queue_mem`, `sqm_head_window`, `sqm_departure_fetch`, `sqm_calendar` |
-| 9 in `sqm_regs` | -56.7 | `i_rst_n` | `u_regs/read_data_r[31]` | `sqm_loss_calib`, `sqm_regs` |
-| 37 output ports | -436.8 | `i_rst_n` | `o_pready` | `sqm_regs` |
+| 23,904 in the head windows | -1,664.5 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/g_window[0].u_window/g_entry[5].u_entry/o_entry[62]` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_walker`, `sqm_head_window` |
+| 8 in `sqm_edd` | -1,479.9 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/u_edd/o_head_valid[0]` | as above, then `sqm_edd` |
+| 135,454 in the calendar | -1,058.9 | `u_queue_mem/o_init_done` register | `u_calendar/g_plane[0].u_plane/o_block_word[11]` | as above up to `sqm_walker`, then `sqm_calendar` |
+| 4 in `sqm_walker` | -276.1 | `u_queue_mem/o_init_done` register | `u_departure/u_walker/ins_r[0][98]` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_walker` |
+| 1 in `sqm_queue_mem` | -135.2 | `u_queue_mem/o_init_done` register | `u_queue_mem/u_last.forward_r` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_queue_mem` |
+| 37 output ports | -296.9 | `i_rst_n` | `o_prdata[28]` | `sqm_regs` |
 
-The first three are register-to-register paths that run through several units
-in one cycle. The last two start at `i_rst_n`, which `sqm_regs` uses
-combinationally in its read data and in `o_prdata`, `o_pready` and
-`o_pslverr`. The output paths have only 20 % of the period because both port
-delays apply.
+The first five are register-to-register paths that run through several units
+in one cycle. The worst one leaves `o_init_done` of `sqm_queue_mem` on a net
+with a fanout of 106 in `sqm_departure`, passes `sqm_departure_fetch`, one
+head window, `sqm_departure_apply` and `sqm_walker`, and ends in an entry of
+another head window after its insert logic. The worst
+EDD, calendar, walker and queue memory paths share its first part. Nearly
+every calendar endpoint fails. The output paths start at `i_rst_n`, which
+`sqm_regs` uses combinationally in `o_prdata`, `o_pready` and `o_pslverr`.
+They have only 20 % of the period because both port delays apply. The report
+names the worst three endpoints of each unit only, so the other endpoints of
+a group were not traced one by one.
 
 The minimum build (`make synth BUILD=min`, 454,770 cells and 17 RAM black
 boxes) misses timing by 1,085.9 ps. Of its 39,950 setup endpoints, 12,478 fail,
@@ -154,10 +165,10 @@ measured on this machine:
 | `sqm_head_window` | 35,600 | 4 minutes |
 
 `sqm_calendar` and `sqm_departure` dominate the full build. With every module
-body mapped once, the default build finishes in under 30 minutes (see Results).
-The timing step of the default build needs 8.2 GB, far more than synthesis,
-so start it when the machine has that much free, and give `SYNTH_TIME_LIMIT` a
-larger value when the machine is loaded.
+body mapped once, synthesis of the default build finishes in about 34 minutes
+(see Results). The timing step of the default build needs 6.5 GB, far more
+than synthesis, so start it when the machine has that much free, and give
+`SYNTH_TIME_LIMIT` a larger value when the machine is loaded.
 
 ## Port timing
 
