@@ -8,16 +8,18 @@ Design
 ------
 
 * Timing is not closed. ``make synth`` of the default build finishes, but
-  the block misses 2,604 ps at the slow corner (see Timing in the README and
+  the block misses 2,604 ps at the slow corner by 1,664.5 ps, and the
+  minimum build by 1,085.9 ps (see Timing in the README and
   ``syn/README.md``). The failing paths fall into these groups:
 
-  * From registers of ``sqm_queue_mem`` (``o_init_done`` is the worst start)
-    through ``sqm_departure_apply`` and ``sqm_virtual_time`` into the head
-    window entries and on into the EDD keys, several units in one cycle.
-  * From the head windows through ``sqm_departure_fetch`` into the locate
-    stage of the calendar search.
-  * From ``i_rst_n``, which ``sqm_regs`` uses in its read data and in
-    ``o_prdata``, ``o_pready`` and ``o_pslverr`` without a register.
+  * From ``o_init_done`` of ``sqm_queue_mem`` through ``sqm_departure_fetch``,
+    a head window, ``sqm_departure_apply`` and ``sqm_walker`` in one cycle,
+    into the entries of another head window (-1,664.5 ps), the EDD keys
+    (-1,479.9 ps), the calendar planes (-1,058.9 ps, nearly every calendar
+    endpoint), the walker (-276.1 ps) and one register of the queue memory
+    (-135.2 ps).
+  * From ``i_rst_n``, which ``sqm_regs`` uses in ``o_prdata``, ``o_pready``
+    and ``o_pslverr`` without a register (-296.9 ps).
 
   Two parts of the slot loop are also known to exceed one compare level per
   cycle. When a pushed-out head has no next packet and its flow gets an
@@ -116,8 +118,8 @@ Verification
 * These runs were not made on the RTL of this release: ``make loss`` (the
   42 points of the loss grid), ``make long`` (the 30 seeds of
   ``dv/tests/cases/long.txt`` and the lines of ``dv/tests/cases/params.txt``),
-  ``make walker-seeds``, ``make gate`` and the full-size ``make synth``. The
-  README gives the figures of each on the RTL that it last ran on.
+  and ``make walker-seeds``. The README gives the figures of each on the RTL
+  that it last ran on.
 * The time of ``.ci/run`` limited to two cores was not measured on this
   release. The release before took 84 minutes, and this one adds six
   regression runs and two proofs to it.
@@ -128,5 +130,3 @@ Sign-off
 * ``make pnr`` has laid out one unit, ``sqm_pushout``, which passes. The
   calendar, the head windows, the departure decision and admission, which the
   slot loop runs through, have no layout yet.
-* The gate-level test has run on a netlist of the minimum build made from
-  the RTL before the merge of the calendar rebuild, not on this RTL.

@@ -119,45 +119,46 @@ which run the same lines as `make test`.
 | Calendar search returns the earliest set bucket half in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 steps, and 24 steps with a one-cycle reset | `make formal` |
 | Every class that holds a visible flow has its head in its window (`a_head_present`), smallest size, two flows | bounded proof, 34 steps (60 steps in `make formal-deep`) | `make formal` |
-| Gate-level test: the minimum build's netlist (534,042 cells, the layout configuration's synthesis of the RTL before the merge of the calendar rebuild, with a model of the register-file tile), started from X in Icarus | every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives. Not run on this RTL | `make gate` |
+| Gate-level test: the minimum build's netlist (454,770 cells and 17 RAM black boxes from `make synth BUILD=min`, with the behavioural RAM model `dv/gate/sqm_gate_ram.sv`), started from X in Icarus | passes: every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives, 2,340 cycles | `make gate` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types | every value and access type as the header gives, both builds | `make test` (`register_header`) |
 | Line and branch coverage, cover points, mutants | not measured on this RTL. On the RTL before the calendar rebuild the figures were 99.6 % of lines, 99.4 % of branches and 39 of 41 cover points, and 26 of 30 mutants were killed and 3 proved equivalent | `make coverage`, `make mutants` |
 | Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds | not run on this RTL. The 20 acceptance seeds passed on the RTL before the calendar rebuild | `make long` |
 
 ### Timing
 
-`make synth` of the default build finishes synthesis in about 29 minutes with
-a peak of 1.4 GB, and its timing step in about 8 minutes with a peak of
-8.2 GB. The only full-size run that finished was made on the RTL before the
-calendar rebuild, the weight refresh and the class due queues. A run on this
-RTL was stopped during synthesis. The table below is from that run (WC
-corner, 2,604 ps, slacks in picoseconds). The unit runs of earlier releases
-were measured on older RTL and are no longer given.
+`make synth` of the default build finishes synthesis in about 34 minutes
+with a peak of 1.5 GB, and its timing step in about 7 minutes with a peak of
+6.5 GB. The table below is from that run on this RTL (WC corner, 2,604 ps,
+slacks in picoseconds).
 
 | Unit | Cells | Into registers | Register to register | Into outputs |
 |---|---|---|---|---|
-| `sqm_admission` | 11,849 | +596.7 | +630.4 | - |
-| `sqm_calendar` | 1,995,340 | -797.3 | -797.3 | - |
-| `sqm_departure` | 601 | +827.5 | +1,006.4 | - |
-| `sqm_departure_apply` | 8,138 | +705.9 | +1,251.1 | +955.1 |
-| `sqm_departure_fetch` | 5,021 | +702.3 | +800.3 | - |
-| `sqm_departure_tx` | 2,582 | +729.3 | +1,402.2 | +1,206.5 |
-| `sqm_edd` | 9,420 | -1,303.8 | -1,303.8 | - |
-| `sqm_head_window` (8 windows) | 364,216 | -1,350.4 | -1,350.4 | - |
-| `sqm_loss_calib` | 25,967 | +583.3 | +583.3 | - |
-| `sqm_pushout` | 3,227 | +646.6 | +1,470.6 | +1,165.5 |
-| `sqm_queue_mem` | 3,961 and 13 RAMs | +446.5 | +539.2 | +1,246.8 |
-| `sqm_regs` | 14,576 | -56.7 | +801.1 | +1,205.3 |
-| `sqm_virtual_time` | 7,775 | +700.9 | +705.9 | - |
-| `sqm_walker` | 3,891 | +683.7 | +683.7 | - |
-| whole block | 2,460,533 and 13 RAMs | -1,350.4 | -1,350.4 | -436.8 |
+| `sqm_admission` | 12,097 | +656.2 | +695.1 | - |
+| `sqm_calendar` | 1,250,559 | -1,058.9 | -1,058.9 | - |
+| `sqm_departure` | 557 | +950.8 | +1,062.3 | - |
+| `sqm_departure_apply` | 11,056 | +629.2 | +629.2 | +957.2 |
+| `sqm_departure_fetch` | 7,461 | +645.4 | +645.4 | - |
+| `sqm_departure_heads` | 8,267 | - | - | - |
+| `sqm_departure_refresh` | 9,216 | +85.7 | +85.7 | - |
+| `sqm_departure_tx` | 2,439 | +853.9 | +1,460.1 | +1,194.0 |
+| `sqm_due_queue` | 6,076 and 2 RAMs | +720.8 | +1,270.7 | - |
+| `sqm_edd` | 5,850 | -1,479.9 | -1,479.9 | - |
+| `sqm_head_window` (8 windows) | 406,952 | -1,664.5 | -1,664.5 | - |
+| `sqm_loss_calib` | 26,092 | +533.3 | +533.3 | - |
+| `sqm_pushout` | 3,227 | +771.5 | +1,362.0 | +1,165.5 |
+| `sqm_queue_mem` | 3,955 and 15 RAMs | -135.2 | -135.2 | +1,204.1 |
+| `sqm_regs` | 14,265 | +75.8 | +668.6 | +1,241.7 |
+| `sqm_virtual_time` | 7,654 | +590.5 | +590.5 | - |
+| `sqm_walker` | 4,410 | -276.1 | -276.1 | - |
+| whole block | 1,780,301 and 17 RAMs | -1,664.5 | -1,664.5 | -296.9 |
 
-The block misses timing. The worst paths run from registers of
-`sqm_queue_mem` through `sqm_departure_apply` and `sqm_virtual_time` into the
-head window entries and the EDD keys, and from the head windows through
-`sqm_departure_fetch` into the calendar search, several units in one cycle.
-The paths that start at `i_rst_n` reach `sqm_regs` and the APB outputs without
-a register. `syn/README.md` gives the worst path of each group.
+The block misses timing. Every failing register path starts at `o_init_done`
+of `sqm_queue_mem` and runs through `sqm_departure_fetch`, a head window,
+`sqm_departure_apply` and `sqm_walker` in one cycle, and ends in another head
+window, in `sqm_edd`, in the calendar or in the walker. The output paths
+start at `i_rst_n`, which `sqm_regs` uses in its APB outputs without a
+register. `syn/README.md` gives the worst path of each group and the figures
+of the minimum build, which misses by 1,085.9 ps.
 
 `make pnr UNIT=sqm_pushout` lays out the pushout unit (3,705 cells) with every
 net routed, no DRC violation and +345.1 ps of setup and +5.1 ps of hold slack
