@@ -45,18 +45,25 @@ Design
   because the key taken from the head packet steered the pushouts of a class
   onto flows with short queues (R31).
 * Each flow's share of its class's discards is within 5 % of its rate share
-  only on average. What remains after the key change is the spread of which
-  removals of a flow are pushouts. A flow whose removals are pushed out with
-  probability q has a relative spread of about sqrt((1 - q) / d) after d
-  discards, 6.7 % at d = 200 and q = 0.1, so flows with a few hundred
-  discards miss the requirement's 5 % at some points. ``min loss_ratio 1``
-  misses it by 6.4 % (372 discards) and ``flows_max loss_ratio 3`` by 5.4 %
-  (225 discards). Both are listed in ``dv/tests/cases/known_failures.txt``.
+  only on average. In ``make loss`` the worst flow of a point misses by 5.1 %
+  to 18.3 % at 34 of the 42 points and meets it at 8 (see Loss accuracy in
+  the README). What remains after the change of the EDD key is the spread of
+  which removals of a flow are pushouts. A flow whose removals are pushed out
+  with probability q has a relative spread of about sqrt((1 - q) / d) after d
+  discards, 6.7 % at d = 200 and q = 0.1, and the worst of the 6 to 12 flows
+  of a point lies near twice that, so flows with a few hundred discards miss
+  5 %. The requirement asks for 5 % from 200 discards, which needs the
+  pushouts of a class spread over its flows in a fixed pattern rather than
+  by chance. ``min loss_ratio 1`` and ``flows_max loss_ratio 3`` of the
+  regression miss by 6.4 % (372 discards) and 5.4 % (225 discards), and
+  every failing grid point is listed in
+  ``dv/tests/cases/known_failures.txt``.
 * With 4 delay classes the loss rates of the classes of one loss priority
-  spread by more than 10 % at mixes of 0.5 and below in runs of the reference
-  model alone (10 % to 15 %). The measurement window then closes within about
-  one load-meter interval, while the deficits follow meters that average
-  about four intervals.
+  spread by 16.1 % (target 8) and 13.8 % (target 128) at mix 0.3, where the
+  ratio target is unreachable. The measurement window then closes within
+  about one load-meter interval, while the deficits follow meters that
+  average about four intervals. Every other point of ``make loss`` is within
+  5.1 %.
 * The discard counter stays within -max(LW, 1.0) to LW. For a loss weight
   below 1.0 it can reach below -LW (down to -1.0), so the requirement's
   invariant (within one loss weight of zero) holds only for LW of 1.0 or more.
@@ -115,10 +122,9 @@ Verification
 * The departure unit testbench plays the admission unit, so it never sends
   an invalid descriptor, a threshold pushout or a candidate that waits for
   room.
-* These runs were not made on the RTL of this release: ``make loss`` (the
-  42 points of the loss grid), ``make long`` (the 30 seeds of
-  ``dv/tests/cases/long.txt`` and the lines of ``dv/tests/cases/params.txt``),
-  and ``make walker-seeds``. The README gives the figures of each on the RTL
+* These runs were not made on the RTL of this release: ``make long`` (the
+  30 seeds of ``dv/tests/cases/long.txt`` and the lines of
+  ``dv/tests/cases/params.txt``) and ``make walker-seeds``. The README gives the figures of each on the RTL
   that it last ran on.
 * The time of ``.ci/run`` limited to two cores was not measured on this
   release. The release before took 84 minutes, and this one adds six

@@ -178,19 +178,65 @@ the largest relative error of a flow's share of its class's pushouts against
 its share of the offered packets, over the flows with 200 pushouts or more.
 The requirement allows 5 %, 10 % and 5 %.
 
-The grid has not been run on this RTL. On the RTL before the EDD key of a
-class became the oldest due time of its admissions, every reachable point met
-the loss ratio except target 128 at mix 1 (42.3 and 91.2), the flow share error
-missed at every point (52 % to 478 %), and the class spread missed at three
-points with 4 delay classes. Runs of the reference model alone with the new
-key, over the same 42 points, met the loss ratio at every reachable point
-(127.9 at target 128 and mix 1), kept the class spread at or below 8.6 % and
-gave a worst flow share error of 2.6 % to 16.4 %. On this RTL the two points
-that the regression runs with every check, both at target 8 and mix 1.4,
-measure loss ratios of 8.08 (2 delay classes) and 7.91 (4) with class
-spreads of at most 5.8 %, and miss the flow share by 6.4 % (a flow with 372
-discards) and 5.4 % (225 discards). At every load that was checked, `LOSS_WEIGHT` equalled the
-reference model's value.
+The grid below is one run of `make loss` on this RTL. A figure marked miss
+is outside the requirement, and a loss ratio with a bound lies at a point
+where the target is unreachable.
+
+| Delay classes | Target | Mix | Loss ratio | Class spread | Worst flow share error (its discards) |
+|---|---|---|---|---|---|
+| 2 | 8 | 3.0 | 8.01 | 1.1 % | 11.6 % (432) miss |
+| 2 | 8 | 2.0 | 7.98 | 0.7 % | 8.5 % (222) miss |
+| 2 | 8 | 1.4 | 7.96 | 2.3 % | 9.2 % (439) miss |
+| 2 | 8 | 1.0 | 8.18 | 2.5 % | 11.4 % (353) miss |
+| 2 | 8 | 0.8 | 7.95 | 3.6 % | 7.3 % (399) miss |
+| 2 | 8 | 0.5 | 4.09 (bound 4.00) | 2.8 % | 4.1 % (356) |
+| 2 | 8 | 0.3 | 2.84 (bound 2.86) | 0.5 % | 5.4 % (360) miss |
+| 2 | 32 | 3.0 | 31.96 | 0.2 % | 7.8 % (401) miss |
+| 2 | 32 | 2.0 | 32.10 | 0.1 % | 3.8 % (363) |
+| 2 | 32 | 1.4 | 32.14 | 0.9 % | 7.4 % (407) miss |
+| 2 | 32 | 1.0 | 31.81 | 0.2 % | 3.9 % (393) |
+| 2 | 32 | 0.8 | 10.40 (bound 10.00) | 0.9 % | 7.5 % (362) miss |
+| 2 | 32 | 0.5 | 4.01 (bound 4.00) | 3.5 % | 2.9 % (364) |
+| 2 | 32 | 0.3 | 2.86 (bound 2.86) | 4.2 % | 7.8 % (373) miss |
+| 2 | 128 | 3.0 | 128.05 | 0.1 % | 12.2 % (427) miss |
+| 2 | 128 | 2.0 | 127.98 | 0.1 % | 5.1 % (397) miss |
+| 2 | 128 | 1.4 | 128.12 | 0.1 % | 3.5 % (370) |
+| 2 | 128 | 1.0 | 128.04 | 0.1 % | 5.6 % (358) miss |
+| 2 | 128 | 0.8 | 10.35 (bound 10.00) | 2.0 % | 8.4 % (201) miss |
+| 2 | 128 | 0.5 | 4.04 (bound 4.00) | 1.5 % | 10.7 % (410) miss |
+| 2 | 128 | 0.3 | 2.90 (bound 2.86) | 2.1 % | 7.5 % (388) miss |
+| 4 | 8 | 3.0 | 7.98 | 3.8 % | 10.8 % (401) miss |
+| 4 | 8 | 2.0 | 8.04 | 3.1 % | 17.6 % (202) miss |
+| 4 | 8 | 1.4 | 8.03 | 4.1 % | 7.3 % (240) miss |
+| 4 | 8 | 1.0 | 7.97 | 4.9 % | 6.3 % (205) miss |
+| 4 | 8 | 0.8 | 7.87 | 5.1 % | 8.6 % (204) miss |
+| 4 | 8 | 0.5 | 4.00 (bound 4.00) | 4.6 % | 18.3 % (204) miss |
+| 4 | 8 | 0.3 | 2.93 (bound 2.86) | 16.1 % miss | 9.8 % (468) miss |
+| 4 | 32 | 3.0 | 32.02 | 0.4 % | 5.4 % (220) miss |
+| 4 | 32 | 2.0 | 31.95 | 1.5 % | 3.7 % (234) |
+| 4 | 32 | 1.4 | 31.84 | 0.8 % | 5.9 % (357) miss |
+| 4 | 32 | 1.0 | 32.12 | 1.5 % | 7.7 % (215) miss |
+| 4 | 32 | 0.8 | 10.09 (bound 10.00) | 1.3 % | 8.3 % (361) miss |
+| 4 | 32 | 0.5 | 3.94 (bound 4.00) | 3.3 % | 8.5 % (229) miss |
+| 4 | 32 | 0.3 | 2.96 (bound 2.86) | 4.5 % | 12.6 % (212) miss |
+| 4 | 128 | 3.0 | 128.00 | 0.2 % | 7.1 % (246) miss |
+| 4 | 128 | 2.0 | 127.85 | 0.1 % | 2.9 % (229) |
+| 4 | 128 | 1.4 | 127.85 | 0.4 % | 6.7 % (365) miss |
+| 4 | 128 | 1.0 | 127.96 | 1.2 % | 4.7 % (220) |
+| 4 | 128 | 0.8 | 10.09 (bound 10.00) | 5.1 % | 6.3 % (213) miss |
+| 4 | 128 | 0.5 | 4.00 (bound 4.00) | 4.2 % | 6.5 % (356) miss |
+| 4 | 128 | 0.3 | 2.85 (bound 2.86) | 13.8 % miss | 8.7 % (222) miss |
+
+Every reachable point meets the loss ratio, including target 128 at mix 1
+(128.04 with 2 delay classes and 127.96 with 4). The class spread is within
+10 % everywhere except at mix 0.3 with 4 delay classes and targets 8 and 128,
+points where the target is unreachable. The flow share error meets 5 % at 8
+of the 42 points and reaches 18.3 % at the worst. The regression runs two
+points with every check, `min loss_ratio 117` and `flows_max loss_ratio 110`,
+which pass, and two more at target 8 and mix 1.4 that miss the flow share
+(6.4 % and 5.4 %). At every load that was checked, `LOSS_WEIGHT` equalled the
+reference model's value. The cause of the flow share misses is given in
+`doc/known_issues.rst`.
 
 ## Known issues
 
