@@ -32,6 +32,13 @@ the design's own `a_prepared` fires in simulation once a descriptor of more
 than 8 cells waits. The queue memory sweeps `NUM_CELLS` entries after reset,
 so traffic starts at step 139 instead of 19.
 
+`NUM_CELLS` must be a power of two, as the interface specification says,
+because the pointers of the free-descriptor list wrap at the next power of
+two. At 73 cells the design's own `a_rd_addr_in_range` of the free list RAM
+fired in 36 of 40 short simulations, once the head pointer passed the last
+entry. At 136 cells that point lies beyond the 36 cycles of traffic of the
+deep runs, which take 18 descriptors at most.
+
 Memories stay memories in the SMT model, and the bmc3 runs map them to
 flip-flops. No part of the design is cut out or replaced.
 
@@ -95,6 +102,57 @@ for a departure after a pushout and 171 for a pushout and a full discard at
 the discard port. The same chain puts the first pushout near step 50 at 16
 cells.
 
+## Narrowed harness
+
+`conservation_narrow_proof.sv` wraps `conservation_proof` with its
+properties and covers unchanged, and narrows the environment so that the
+covered events come early. It runs the block at 128 cells, the smallest
+power of two above the full margin of 72 cells, so the full mark is 56
+cells. The sweep then takes 128 cycles (`INIT_CYCLES`), and the other
+parameters are those of the table above.
+
+| Input | Rule |
+| --- | --- |
+| Reset | low for the first 3 cycles, from a counter in the harness |
+| Configuration | threshold 0, flow 0 in class 0 with inverse weight 256, flow 1 in class 1 with 512 |
+| Enqueue valid | high in every cycle |
+| First five enqueue transfers | 64 bytes, of flows 1, 0, 0, 0 and 1 |
+| Later enqueue flows | 0 or 1 |
+| Later enqueue lengths | 64 or 9,216 bytes (1 or 36 cells) |
+| Enqueue handle, watched handles | as in the main harness |
+| `i_tx_ready` | low until 8 slot departures are counted at the virtual time unit, then free |
+| `i_disc_ready` | free |
+
+The admission prepares its full compare as `occupancy > FULL_MARK - cells`
+of the next descriptor. This equals `occupancy + cells > FULL_MARK` whenever
+the descriptor has no more cells than the full mark, so it is exact for
+both lengths (and would be for any length up to 14,336 bytes). Two jumbo
+frames take 72 cells and pass the full mark.
+
+The first 125 cycles (the reset and 122 of the 128 cycles of the sweep) are
+not unrolled. The script simulates them with `sim -w` in Yosys and takes
+the state after cycle 125 as the initial state of the proof. Nothing in
+those cycles depends on a free input, because `o_enq_ready` stays low until
+the sweep ends, the APB writes are fixed and the output streams are empty.
+The registers that the design does not reset and has not written by then
+are left free, as they are at power-up, and so are the held enqueue payload
+and the watched handles. Step k of these runs is cycle 125 + k, and the
+first enqueue transfer can come at step 6 (cycle 131).
+
+Fixing the first transfers removes the choices of the first 10 cycles of
+traffic from the search. The five fixed ones (parameters `LEAD`,
+`LEAD_FLOWS` and `LEAD_JUMBOS`) are those of a simulated trace that reached a restart by
+pushout at its earliest step. With `WIDE_LENGTHS = 1` the later transfers
+may have any length up to 14,336 bytes, bad lengths included.
+
+In 300 Verilator runs of 400 cycles with random choices from a scratch
+testbench that is not kept, the earliest steps were 35 for a restart by
+pushout (reached in 200 runs) and for a pushout after a departure (258),
+37 for a departure after a pushout (246), and 38 for a pushout (296) and a
+full discard (289) at the discard port. No assertion of the design or the
+harness failed, and the assumptions of the harness held, because Verilator
+checks them as assertions.
+
 ## Running
 
 `conservation_pushout_deep.sby` runs the same harness at 16 cells on `abc bmc3`,
@@ -116,7 +174,15 @@ sby -f -d ../../build/formal/conservation_pushout_deep conservation_pushout_deep
 sby -f -d ../../build/formal/conservation_pushout_cover_deep conservation_pushout_cover_deep.sby
 sby -f -d ../../build/formal/conservation_deep conservation_deep.sby
 sby -f -d ../../build/formal/conservation_cover_deep conservation_cover_deep.sby
+sby -f -d ../../build/formal/conservation_narrow_deep conservation_narrow_deep.sby
+sby -f -d ../../build/formal/conservation_narrow_cover_deep conservation_narrow_cover_deep.sby
 ```
+
+The narrowed cover run takes the assertions as assumptions
+(`chformal -assert2assume`), which is sound because the narrowed proof
+checks them at every step up to its depth. It checks every step from 0,
+because a single query at a skipped-to step gave no answer in the runs of
+the results table.
 
 The concurrent assertions run in Verilator with random stimulus from
 `conservation_tb.sv`:
@@ -142,6 +208,51 @@ and checks that every accepted handle left and that `occupancy` is 0. Seeds
 | cover run at 136 cells (smtbmc, bitwuzla), `skip 170`, depth 180 | 3 cycles | steps 0 to 169 unrolled without a check, then the covers at step 170 | 32 min, 14 min of CPU | no result, the solver ended without an answer at step 170 |
 | bmc3 at 136 cells, depth 190 | 3 cycles | frames 0 to 9 done | 23 min | stopped, no failure in frames 0 to 9 |
 
+### Narrowed harness runs
+
+The narrowed proof passes 40 steps, to cycle 164, which is 34 cycles of
+traffic after the sweep. Its cover run shows that no cover can be reached
+before step 35 and that a pushout of a class in the slot after a departure
+from the same class is reached in step 35, so that pushout and the
+departure before it lie inside the proved bound. The other events lie
+inside the bound in simulation (steps 35 to 38, see Narrowed harness), but
+no formal cover has reached them yet. A restart by pushout, a departure in
+the slot after a pushout and a pushout or full discard at the discard port
+are therefore not shown to be inside the bound by a proof. With any length
+up to 14,336 bytes after the fixed transfers (`WIDE_LENGTHS = 1`), steps 0
+to 38 pass and step 39 did not finish.
+
+Each run below was made once, with every solver under a 6 GB
+virtual-memory cap, on the shared 8-core machine at a load between 20 and
+40. Steps are those of the narrowed harness (step k is cycle 125 + k).
+
+| Run | Environment | Depth | Run time | Result |
+| --- | --- | --- | --- | --- |
+| `conservation_narrow_deep.sby` (smtbmc, bitwuzla) | as committed | 40 steps (to cycle 164) | 14 min 48 s, 12 min 28 s of process time (steps 0 to 26 in 2 min 38 s, step 38 about 1.5 min) | pass |
+| `conservation_narrow_cover_deep.sby` (smtbmc, bitwuzla) | as committed | 39 steps asked, checked from step 0 | 27 min 44 s, of which 23 min in step 35 | no cover in steps 0 to 34, `c_pushout_after_departure` reached in step 35, then stopped without an answer for the other four |
+| same cover run without `c_restart_by_pushout` | as committed | 39 steps asked | 26 min, of which 20 min in step 35 | no cover in steps 0 to 34, `c_pushout_after_departure` reached in step 35, then stopped without an answer for the other three |
+| same proof with `WIDE_LENGTHS = 1` | any length up to 14,336 bytes after the first five | 40 steps asked | 48 min, steps 0 to 38 in 34 min 44 s of solver time | stopped 12 min into step 39, steps 0 to 38 pass |
+| proof, no fixed first transfers (smtbmc, bitwuzla) | lengths up to 14,336 bytes | 38 steps asked | 12 min | stopped in step 22, steps 0 to 21 pass |
+| proof, no fixed first transfers (smtbmc, bitwuzla) | lengths of 64 and 9,216 bytes | 38 steps asked | 4 min 48 s | stopped in step 25, steps 0 to 24 pass |
+| proof, no fixed first transfers (smtbmc, bitwuzla) | lengths of 64 and 9,216 bytes | 40 steps asked | 12 min 50 s | stopped in step 29 after 1 min 43 s, steps 0 to 28 pass |
+| proof, no fixed first transfers (smtbmc, yices) | lengths of 64 and 9,216 bytes | 40 steps asked | 3 min 45 s | stopped in step 13, steps 0 to 12 pass, slower than bitwuzla from step 10 |
+| cover, no fixed first transfers, all covers (smtbmc, bitwuzla) | lengths up to 14,336 bytes | checked from step 33 | 8 min | the solver ended without an answer 6 min into step 33 |
+| cover, no fixed first transfers, all covers (smtbmc, yices) | lengths of 64 and 9,216 bytes | checked from step 30 | 4 min 28 s in step 30 | stopped without an answer |
+| cover of `c_restart_by_pushout` only (smtbmc, yices) | lengths of 64 and 9,216 bytes | step 34 only | 2 min 58 s | not reachable in step 34 |
+| cover of `c_restart_by_pushout` only (smtbmc, yices) | lengths of 64 and 9,216 bytes | step 35 only | 7 min 23 s in step 35 | stopped without an answer |
+| cover of `c_restart_by_pushout` only (smtbmc, bitwuzla) | lengths of 64 and 9,216 bytes | step 35 only | 2 min 20 s in step 35 | stopped without an answer |
+| cover of `c_restart_by_pushout` only (smtbmc, bitwuzla) | as committed | step 35 only | 3 min 56 s in step 35 | the solver ended without an answer |
+| cover of `c_restart_by_pushout` only, assertions as assumptions (smtbmc, bitwuzla) | as committed | step 35 only | 1 min 42 s in step 35 | stopped for the committed cover run |
+| cover, all covers (smtbmc, bitwuzla), 73 cells | lengths of 64 to 256 bytes, no fixed first transfers | checked from step 30 | 9 min 21 s in step 30 | stopped, because 73 cells is not a power of two |
+
+The narrowed proof and its cover run were made before the parameters
+`WIDE_LENGTHS` and `LEAD_JUMBOS` were added to the harness. At their
+default values the harness is the same logic.
+
+The solver that "ended without an answer" closed its pipe to `yosys-smtbmc`,
+most likely at the memory cap. A run that was stopped has no result beyond
+the steps it finished, and none of them is a pass.
+
 The committed files at 136 cells ask for 175 steps, and their cover run
 checks from step 165, which takes in the earliest steps of every cover seen
 in simulation. Neither has been run in that form.
@@ -149,8 +260,8 @@ in simulation. Neither has been run in that form.
 The runs at 136 cells were made on a machine whose load stayed near 30 on 8
 cores, with 22 of its 23 GB in use, and the runs at 16 cells at a load near
 20. A cover run from step 47 gave no answer at step 47 after 6 minutes
-either. No deep run reached the depth of the covers, so
-no pushout, full discard or restart is covered by a proof yet. The bmc3 row
+either. No run of the main harness at 16 or 136 cells reached the depth of
+the covers. The bmc3 row
 at 136 cells is `yosys-abc` run by hand on an AIGER model of the same harness and size,
 because the first `sby` run stopped on constant `x` bits in the model.
 `conservation_deep.sby` replaces them before the AIGER step, and it has not
@@ -186,13 +297,31 @@ reset length, so the proof stays in the set.
 
 ## Limits
 
-- The bound covers the sweep and the first few packets only. See the depth
-  in the results table. No pushout, full discard or restart by pushout lies
-  within it, because each needs the 8 transmit credits spent first (see
-  Cover points).
+- The bound of `conservation.sby` covers the sweep and the first few
+  packets only. See the depth in the results table. No pushout, full
+  discard or restart by pushout lies within it, because each needs the 8
+  transmit credits spent first (see Cover points).
 - The equality of accepted descriptors with buffered plus departed ones needs
   the contents of the input, transmit and discard queues, which the ports do
   not show. The proof checks the bound on `occupancy` instead, and the
   simulation checks the equality after the drain at the end of each run.
 - The loss weight stays 1.0 within the bound (it is first loaded after 32,768
   slots), so at most one threshold pushout can fall in a trace.
+
+The narrowed proof holds only in its own environment (see Narrowed
+harness). Its rules are assumptions of that harness and limit what it
+proves:
+
+- One reset of 3 cycles, one configuration (threshold 0, two flows in two
+  classes, inverse weights 256 and 512) and 128 cells.
+- No unknown flow, a disabled flow only before its flow write, and no bad length in
+  `conservation_narrow_deep.sby` (lengths of 64 and 9,216 bytes only). The
+  discard of invalid descriptors is proved only where the main harness
+  reaches it.
+- A descriptor is offered in every cycle, so the admission always has the
+  next one waiting. Gaps in the enqueue stream are not covered.
+- The MAC is held stalled until the 8 transmit credits are spent.
+- The first five transfers are fixed.
+- The first 125 cycles are simulated with one fixed set of APB writes, not
+  proved. The bound then reaches 40 steps, 34 cycles after the end of the
+  sweep.
