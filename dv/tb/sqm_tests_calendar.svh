@@ -360,7 +360,7 @@ task automatic test_walker_starved();  /*verilator no_inline_task*/
     write_ok(ADDR_BUCKET_SHIFT + 18'(8 * c), shift);
     write_ok(ADDR_DELAY_BOUND + 18'(8 * c), bound);
     for (int unsigned i = 0; i < spread_flows; i++) begin
-      flow = fresh_flow();
+      flow   = fresh_flow();
       weight = unit * (1 + $urandom % step_max);
       if (weight > weight_limit(shift)) weight = weight_limit(shift);
       write_ok(ADDR_FLOW + 18'(4 * flow), flow_word(1, c, weight));

@@ -470,9 +470,9 @@ task automatic unfetched_round(int unsigned rivals, int offset, int unsigned wei
   weight_restore(256);
   use_tx_credits(weight_filler);
   for (int unsigned n = 0; n < UNFETCHED_PACKETS; n++)
-  for (int unsigned i = 0; i < rivals; i++) u_fabric.send_any(unfetched_rivals[i], 64 + 8 * n);
+    for (int unsigned i = 0; i < rivals; i++) u_fabric.send_any(unfetched_rivals[i], 64 + 8 * n);
   for (int unsigned n = 0; n < UNFETCHED_PACKETS; n++)
-  u_fabric.send_any(weight_flow, 64 + $urandom % 64);
+    u_fabric.send_any(weight_flow, 64 + $urandom % 64);
   wait_cycles(20);
   if (u_scoreboard.model.flow_count[weight_flow] != UNFETCHED_PACKETS)
     tb_fail($sformatf(
@@ -521,7 +521,7 @@ endtask
 task automatic unfetched_load(int unsigned writes);
   int unsigned limit;
   int unsigned weights[5];
-  limit = weight_limit(WEIGHT_SHIFT);
+  limit   = weight_limit(WEIGHT_SHIFT);
   weights = '{32, 256, 700, 1024, limit};
   tb_note($sformatf("random traffic: %0d writes under load", writes));
   u_fabric.flows.delete();
@@ -559,7 +559,7 @@ task automatic test_weight_unfetched();  /*verilator no_inline_task*/
   wait_init();
   write_ok(ADDR_CTRL, 1);
   write_ok(ADDR_BUCKET_SHIFT, WEIGHT_SHIFT);
-  weight_flow = fresh_flow();
+  weight_flow   = fresh_flow();
   weight_filler = fresh_flow();
   for (int unsigned i = 0; i < 2 * UNFETCHED_WINDOW; i++) unfetched_rivals.push_back(fresh_flow());
   write_ok(ADDR_FLOW + 18'(4 * weight_flow), weight_word(256));
@@ -572,8 +572,11 @@ task automatic test_weight_unfetched();  /*verilator no_inline_task*/
 
   // Sweep the write from before the release to past the flow's first removal
   rounds = 0;
-  for (int unsigned rivals = UNFETCHED_WINDOW; rivals <= 2 * UNFETCHED_WINDOW;
-       rivals += UNFETCHED_WINDOW / 2) begin
+  for (
+      int unsigned rivals = UNFETCHED_WINDOW;
+      rivals <= 2 * UNFETCHED_WINDOW;
+      rivals += UNFETCHED_WINDOW / 2
+  ) begin
     tb_note($sformatf("%0d rivals ahead of the flow in class 0", rivals));
     for (int offset = -4; offset <= int'(rivals) + 6; offset++) begin
       unfetched_round(rivals, offset, weights[rounds%3]);
