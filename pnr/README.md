@@ -10,7 +10,7 @@ its build folder first, so you can go on editing while it runs.
 | Command | What is laid out | Folder |
 |---|---|---|
 | `make pnr UNIT=sqm_edd` | one unit with its default parameters | `build/pnr/sqm_edd` |
-| `make pnr UNIT=sqm_calendar PNR_PARAMS="NUM_CLASSES=4 BUCKETS_PER_ZONE=1024"` | one unit at a reduced size | `build/pnr/sqm_calendar_NUM_CLASSES4_BUCKETS_PER_ZONE1024` |
+| `make pnr UNIT=sqm_calendar PNR_PARAMS="NUM_CLASSES=2 BUCKETS_PER_ZONE=256"` | one unit at a reduced size | `build/pnr/sqm_calendar_NUM_CLASSES2_BUCKETS_PER_ZONE256` |
 
 The flow's log is `flow.log` in that folder, and its reports are under
 `logs/`, `reports/` and `results/`. A unit of 10,000 cells takes about half an
@@ -26,9 +26,10 @@ which are those of the default build, when it stays within that limit, and
 otherwise at a reduced size given with `PNR_PARAMS`.
 
 The slot loop runs through the calendar search, the head windows, the
-departure decision (`sqm_edd`) and admission (`sqm_admission`). Each of them has
-a layout of its own, so every register-to-register path of the loop that stays
-within one unit is placed, routed and timed with wires at both corners. A path
+departure decision (`sqm_edd`) and admission (`sqm_admission`). Each of them is
+laid out on its own, so every register-to-register path of the loop that stays
+within one unit is placed, routed and timed with wires at both corners (Results
+says which of them have been laid out). A path
 that crosses units gets the block's port delays at each side in a unit layout
 (40 % of the period outside the unit), which does not add up to the whole path.
 Those paths are timed whole, without wires, by `make synth` (see
@@ -64,15 +65,64 @@ it a behaviour for simulation. A read returns the word from before a write to
 the same address in the same cycle, and the read data hold while `ren_in` is
 low, as in the wrapper.
 
+## Reduced sizes
+
+Two units of the slot loop are above the limit at their default parameters,
+and these sizes are chosen for them. The cell counts are those of the flow's
+synthesis (`synth_stat.txt`).
+
+| Unit | `PNR_PARAMS` | Cells after synthesis | Default size |
+|---|---|---|---|
+| `sqm_calendar` | `NUM_CLASSES=2 BUCKETS_PER_ZONE=256` | 22,796 | about 2 million cells |
+| `sqm_head_window` | `DEPTH=4` | 28,034 | about 45,000 cells |
+
+Two classes with two zones each give four bitmap planes, so the calendar keeps
+the plane selection by class and zone, both set ports and the clear, sets and
+clears aimed at the other class, and the wrap of a search into the other zone.
+At 256 buckets a leaf word still holds 16 buckets of two halves and the group
+summary is still 16 bits wide. The locate and resolve stages, the restore of a
+bit cleared during a search and the sorting of sets in flight are the same
+logic at every size. What shrinks is the depth of the word selection (64 words
+instead of 4,096 at 8 classes and 4,096 buckets) and the block summary, which
+is a single bit at this size. Those are timed at full size by `make synth`.
+
+A head window of four entries keeps a first, two interior and a last entry,
+and each entry selects its next value from the same seven sources as at any
+depth (held entries i - 2 to i + 1, the fetch and the two inserts). The insert
+and plan stages keep their registers and compares, with a priority chain over
+four entries instead of eight. Every build uses eight entries, so that chain at
+full length is timed by `make synth` only.
+
 ## Results
 
-These layouts are of the RTL before the calendar rebuild, made with
-`make pnr`. Slacks are the worst over the WC and BC corners after routing.
+Each row is one run of `make pnr` with `pnr/config.mk` and
+`syn/constraint.sdc` at 2,604 ps. Slacks are the worst over the WC and BC
+corners after routing, and the RTL column gives the commit that was laid out.
 
-| Unit | Cells | Area (um2) | Router DRC | Setup slack | Hold slack | `check_pnr.py` |
-|---|---|---|---|---|---|---|
-| `sqm_pushout` | 3,705 | 484.8 | 0 | 345.1 ps | 5.1 ps | pass |
+| Unit | Parameters | Cells | Area (um2) | Router DRC | Setup slack | Hold slack | `check_pnr.py` | RTL |
+|---|---|---|---|---|---|---|---|---|
+| `sqm_pushout` | defaults | 3,705 | 484.8 | 0 | 345.1 ps | 5.1 ps | pass | `ca0ff3f` |
+| `sqm_edd` | defaults | 6,386 | 763.2 | 0 | 516.2 ps | 14.5 ps | pass | `1824725` |
+| `sqm_admission` | defaults | 13,676 | 1,825.8 | not finished | -61.5 ps | 11.8 ps | fail | `1824725` |
 
-`sqm_edd` and `sqm_admission` have not been laid out with this configuration.
-The `sqm_pushout` layout took 29 minutes on a loaded machine, over half of it
-in detailed routing, and the router peaked at about 1.5 GB.
+`sqm_pushout` and `sqm_edd` pass. The `sqm_admission` row gives the slacks
+after global routing, because detailed routing did not finish in either of its
+two runs. One was killed when the machine ran out of memory and the other was
+stopped after the second of its router iterations had begun. `check_pnr.py`
+therefore counts as failed for it. Its worst setup path runs at the WC corner
+from the input `i_threshold` through the threshold compare to the output
+`o_discard_due` without a register, so only 20 % of the period is left between
+the two port delays. That path missed by 49 ps to 76 ps at every stage from
+placement on, so routing alone will not close it.
+
+`sqm_calendar` and `sqm_head_window` have not been laid out. A run of
+`sqm_calendar` at the size above was stopped during global routing. After clock
+tree synthesis it had 22,460 cells, 2,931.9 um2, +520.8 ps of setup slack (from
+`i_search_start_zone` to `u_search/locate_group_r`, WC) and +0.1 ps of hold
+slack (from `i_set_bucket` to `u_search/o_result_bucket`, BC), without routing.
+
+The `sqm_edd` layout took 53 minutes with `PNR_CORES=2` on a loaded machine,
+39 minutes of it in detailed routing, and the router peaked at 2.5 GB. The
+router of `sqm_admission` peaked at 4.3 GB in its first two iterations, and it
+spent 26 minutes on the first. The `sqm_pushout` layout took 29 minutes,
+and its router peaked at about 1.5 GB.
