@@ -107,8 +107,8 @@ corners after routing, and the RTL column gives the commit that was laid out.
 
 `sqm_pushout` and `sqm_edd` pass. The `sqm_admission` row gives the slacks
 after global routing, because detailed routing did not finish in either of its
-two runs. One was killed when the machine ran out of memory and the other was
-stopped after the second of its router iterations had begun. `check_pnr.py`
+two runs. One was killed when the machine ran out of memory, and the other was
+stopped in its fourth router iteration with 145 violations left. `check_pnr.py`
 therefore counts as failed for it. Its worst setup path runs at the WC corner
 from the input `i_threshold` through the threshold compare to the output
 `o_discard_due` without a register, so only 20 % of the period is left between
@@ -116,10 +116,10 @@ the two port delays. That path missed by 49 ps to 76 ps at every stage from
 placement on, so routing alone will not close it.
 
 `sqm_calendar` and `sqm_head_window` have not been laid out. A run of
-`sqm_calendar` at the size above was stopped during global routing. After clock
-tree synthesis it had 22,460 cells, 2,931.9 um2, +520.8 ps of setup slack (from
-`i_search_start_zone` to `u_search/locate_group_r`, WC) and +0.1 ps of hold
-slack (from `i_set_bucket` to `u_search/o_result_bucket`, BC), without routing.
+`sqm_calendar` at the size above was stopped during detailed routing. After
+global routing it had 22,460 cells, 2,931.9 um2, +432.4 ps of setup slack (from
+`i_search_start_zone` to `u_search/locate_group_r`, WC) and +23.2 ps of hold
+slack (from `i_search_start_bucket` to `u_search/locate_group_r`, BC).
 
 The `sqm_edd` layout took 53 minutes with `PNR_CORES=2` on a loaded machine,
 39 minutes of it in detailed routing, and the router peaked at 2.5 GB. The
