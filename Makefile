@@ -184,7 +184,7 @@ gate: check-filelist
 
 # Lay out one unit with the stock flow, by default with the unit's own default
 # parameters (outside CI), for example make pnr UNIT=sqm_edd or
-# make pnr UNIT=sqm_calendar PNR_PARAMS="NUM_CLASSES=4 BUCKETS_PER_ZONE=1024"
+# make pnr UNIT=sqm_calendar PNR_PARAMS="NUM_CLASSES=2 BUCKETS_PER_ZONE=256"
 PNR_PARAMS ?=
 PNR_CORES ?= 2
 empty :=

@@ -129,10 +129,12 @@ Verification
 * The departure unit testbench plays the admission unit, so it never sends
   an invalid descriptor, a threshold pushout or a candidate that waits for
   room.
-* These runs were not made on the RTL of this release: ``make long`` (the
-  30 seeds of ``dv/tests/cases/long.txt`` and the lines of
-  ``dv/tests/cases/params.txt``) and ``make walker-seeds``. The README gives the figures of each on the RTL
-  that it last ran on.
+* ``make long`` (the 30 seeds of ``dv/tests/cases/long.txt`` and the lines
+  of ``dv/tests/cases/params.txt``) was not run on the RTL of this release.
+  A run was started and stopped while the default build was still being
+  compiled, because its runs of up to 30,000,000 cycles at the default size
+  need several hours on the cores that were free. The README gives the
+  figures of the RTL that it last ran on.
 * The time of ``.ci/run`` limited to two cores was not measured on this
   release. The release before took 84 minutes, and this one adds six
   regression runs and two proofs to it.
@@ -140,6 +142,15 @@ Verification
 Sign-off
 --------
 
-* ``make pnr`` has laid out one unit, ``sqm_pushout``, which passes. The
-  calendar, the head windows, the departure decision and admission, which the
-  slot loop runs through, have no layout yet.
+* ``make pnr`` passes for ``sqm_pushout`` and ``sqm_edd``. ``sqm_admission``
+  fails. Its best figures are -61.5 ps of setup slack (WC) and +11.8 ps of
+  hold slack after global routing, and no DRC count, because detailed
+  routing did not finish in two runs. The worst path runs from the input
+  ``i_threshold`` through the threshold compare to the output
+  ``o_discard_due`` without a register, so it has only 20 % of the period
+  between the port delays and misses at every stage from placement on.
+  ``sqm_calendar`` (``NUM_CLASSES=2 BUCKETS_PER_ZONE=256``) and
+  ``sqm_head_window`` (``DEPTH=4``) have no finished layout. The calendar
+  reached global routing with +432.4 ps of setup and +23.2 ps of hold slack,
+  from ``i_search_start_zone`` and ``i_search_start_bucket`` to the locate
+  stage of its search. The head window was not started.

@@ -115,7 +115,7 @@ which run the same lines as `make test`.
 | Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | met, the worst pair at 0.87 of the bound on both builds (0.83 in `fairness_bucket_order`, the case of review R13) | `make test` (`fairness`, `fairness_bucket_order`) |
 | A flow-table access every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles (30 reads and 30 writes), 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
 | Share of the transmitted bytes of a backlogged flow whose inverse weight is written from 256 to 1,024 and then to 128, against its weight share among four flows | 0.3540, 0.1203 and 0.5217 against 0.3529, 0.1200 and 0.5217 (default), 0.3534, 0.1205 and 0.5213 (minimum), and every stamp takes the new weight from slot j + 2 on | `make test` (`weight_backlog`) |
-| Walker under contention, every class with many flows a bucket or more apart, 300 % load of 64-byte packets, frequent MAC stalls and pushouts, 20,000 packets a seed | target: all 1,000 seeds of the minimum build and all 100 of the default build pass. On the RTL before the calendar rebuild, the weight refresh and the class due queues were merged, 1,000 of 1,000 seeds (1001 to 2000) passed at the minimum build and 100 of 100 (1001 to 1100) at the default build. Not run on this RTL | `make walker-seeds` |
+| Walker under contention, every class with many flows a bucket or more apart, 300 % load of 64-byte packets, frequent MAC stalls and pushouts, 20,000 packets a seed | target: all 1,000 seeds of the minimum build and all 100 of the default build pass. 1,000 of 1,000 seeds (1001 to 2000) pass at the minimum build and 100 of 100 (1001 to 1100) at the default build | `make walker-seeds` |
 | Calendar search returns the earliest set bucket half in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 steps, and 24 steps with a one-cycle reset | `make formal` |
 | Handle conservation and per-flow order at 128 cells in a narrowed environment (two flows in two classes, 64- and 9,216-byte packets, a descriptor every cycle, MAC stalled until the 8 transmit credits are spent, first five transfers and first 125 cycles fixed) | bounded proof, 40 steps (to cycle 164). Its cover run reaches a pushout in the slot after a departure at step 35. Restart by pushout, departure after pushout and full discard lie inside the bound in simulation only | `make formal-deep` (`conservation_narrow_deep`, `conservation_narrow_cover_deep`) |
@@ -161,10 +161,14 @@ start at `i_rst_n`, which `sqm_regs` uses in its APB outputs without a
 register. `syn/README.md` gives the worst path of each group and the figures
 of the minimum build, which misses by 1,085.9 ps.
 
-`make pnr UNIT=sqm_pushout` lays out the pushout unit (3,705 cells) with every
-net routed, no DRC violation and +345.1 ps of setup and +5.1 ps of hold slack
-over the WC and BC corners. No other unit has been laid out (see
-`pnr/README.md`).
+`make pnr UNIT=sqm_pushout` and `make pnr UNIT=sqm_edd` lay out the pushout
+unit (3,705 cells) and the departure decision (6,386 cells) with every net
+routed, no DRC violation and no negative setup or hold slack over the WC and
+BC corners (+345.1 and +5.1 ps, +516.2 and +14.5 ps). `make pnr
+UNIT=sqm_admission` misses setup by 61.5 ps after global routing on the path
+from `i_threshold` to `o_discard_due`, which has no register, and its
+detailed routing has not finished. `sqm_calendar` and `sqm_head_window` have
+no finished layout at their reduced sizes (see `pnr/README.md`).
 
 ### Loss accuracy
 
