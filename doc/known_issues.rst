@@ -135,9 +135,14 @@ Verification
   compiled, because its runs of up to 30,000,000 cycles at the default size
   need several hours on the cores that were free. The README gives the
   figures of the RTL that it last ran on.
-* The time of ``.ci/run`` limited to two cores was not measured on this
-  release. The release before took 84 minutes, and this one adds six
-  regression runs and two proofs to it.
+* ``.ci/run`` takes 40 minutes on the eight cores of this machine but uses
+  297 minutes of CPU time, so a machine with two cores would need about two
+  and a half hours, beyond the 120 minutes that CI allows. The two-core time
+  was not measured. The release before used 156 minutes of CPU time and took
+  84 minutes on two cores. In the eight-core run, ``make elab`` (one Yosys
+  process) took 28 minutes and the departure and calendar unit tests 28 and
+  21 minutes, and ``make mutants`` runs both unit tests again as baselines.
+  The split of the CPU time over the targets was not measured.
 
 Sign-off
 --------

@@ -92,10 +92,12 @@ Debian packages here. It then runs `make lint`, `make elab`, `make formal`,
 and `make coverage` after `make test`. Each log is kept in `build/ci/`, and
 the last line is the test summary. No run has been moved out of CI.
 
-The last measured runs were made on the release before this one, whose CI
-took 27 minutes on six cores (`taskset -c 2-7`) and 84 minutes on two
-(`taskset -c 0,1`). This release adds six regression runs and two proofs, and
-its CI time has not been measured on two cores.
+On this release `.ci/run` took 40 minutes (2,403 s) on a clean clone with an
+empty `HOME` on all eight cores of this machine, with every target passing,
+and used 297 minutes of CPU time (285 user and 12 system). A run limited to
+two cores was not measured. From its CPU time it would take about two and a
+half hours, beyond the 120 minutes that CI allows (see
+`doc/known_issues.rst`).
 
 ## Measured results
 
@@ -106,7 +108,7 @@ which run the same lines as `make test`.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 130 runs: 126 pass, 4 known failures (`min loss_ratio 1`, `flows_max loss_ratio 3`, and `zone_hold` on both builds, listed in `dv/tests/cases/known_failures.txt`) | `make test` (all lines of `dv/tests/cases/regress.txt`) |
+| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 140 runs: 136 pass, 4 known failures (`min loss_ratio 1`, `flows_max loss_ratio 3`, and `zone_hold` on both builds, listed in `dv/tests/cases/known_failures.txt`) | `make test` in `.ci/run` (all lines of `dv/tests/cases/regress.txt`) |
 | Unit tests of the calendar and the departure, the departure against its own model with 16 cases on 8 classes with 1,024 buckets per zone and 4 classes with 4,096 | 6 and 39 runs pass | `make test` (`dv/unit/calendar/run.sh`, `dv/unit/departure/run.sh`) |
 | Removals per slot, one backlogged flow of 64-byte packets, MAC always ready | 1.0000 (10,000 in 20,000 cycles), both builds | `make test` (`lone_flow_rate`) |
 | Removals per slot, one flow per bucket in every class | 1.0000, both builds | `make test` (`one_flow_per_bucket`) |
@@ -115,6 +117,7 @@ which run the same lines as `make test`.
 | Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | met, the worst pair at 0.87 of the bound on both builds (0.83 in `fairness_bucket_order`, the case of review R13) | `make test` (`fairness`, `fairness_bucket_order`) |
 | A flow-table access every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles (30 reads and 30 writes), 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
 | Share of the transmitted bytes of a backlogged flow whose inverse weight is written from 256 to 1,024 and then to 128, against its weight share among four flows | 0.3540, 0.1203 and 0.5217 against 0.3529, 0.1200 and 0.5217 (default), 0.3534, 0.1205 and 0.5213 (minimum), and every stamp takes the new weight from slot j + 2 on | `make test` (`weight_backlog`) |
+| Weight write to a flow whose packets wait behind 8, 12 or 16 flows of its class, placed in every slot from before the walker fetches it to after its first restamp, and 40 writes under random traffic at 105 % load | every stamp matches the model, both builds | `make test` (`weight_unfetched`) |
 | Walker under contention, every class with many flows a bucket or more apart, 300 % load of 64-byte packets, frequent MAC stalls and pushouts, 20,000 packets a seed | target: all 1,000 seeds of the minimum build and all 100 of the default build pass. 1,000 of 1,000 seeds (1001 to 2000) pass at the minimum build and 100 of 100 (1001 to 1100) at the default build | `make walker-seeds` |
 | Calendar search returns the earliest set bucket half in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 steps, and 24 steps with a one-cycle reset | `make formal` |
@@ -122,7 +125,7 @@ which run the same lines as `make test`.
 | Every class that holds a visible flow has its head in its window (`a_head_present`), smallest size, two flows | bounded proof, 34 steps (60 steps in `make formal-deep`) | `make formal` |
 | Gate-level test: the minimum build's netlist (454,770 cells and 17 RAM black boxes from `make synth BUILD=min`, with the behavioural RAM model `dv/gate/sqm_gate_ram.sv`), started from X in Icarus | passes: every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives, 2,340 cycles | `make gate` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types | every value and access type as the header gives, both builds | `make test` (`register_header`) |
-| Line and branch coverage, cover points, mutants | not measured on this RTL. On the RTL before the calendar rebuild the figures were 99.6 % of lines, 99.4 % of branches and 39 of 41 cover points, and 26 of 30 mutants were killed and 3 proved equivalent | `make coverage`, `make mutants` |
+| Line and branch coverage, cover points, mutants | 99.6 % of lines (531 of 533), 99.4 % of branches (776 of 781), 39 of 41 cover points (`cp_search_missed_insert` and `cp_search_clear_race` missed, see `doc/known_issues.rst`). 28 of 30 mutants killed and 2 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
 | Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds | not run on this RTL. The 20 acceptance seeds passed on the RTL before the calendar rebuild | `make long` |
 
 ### Timing
