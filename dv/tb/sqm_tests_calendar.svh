@@ -248,6 +248,21 @@ task automatic test_bucket_clear_search();  /*verilator no_inline_task*/
   finish_test();
 endtask
 
+// Offer 64-byte packets at 300 % load to a MAC that stalls often, so that the
+// buffer fills and pushouts take the slots the MAC leaves
+task automatic walker_overload();
+  int unsigned value;
+  u_fabric.length_mode = 1;
+  u_fabric.fixed_length = 64;
+  u_fabric.burst_mean = 1;
+  u_fabric.load_percent = 300;
+  u_mac.paced = 0;
+  u_mac.stall_permille = 100;
+  u_mac.max_stall = 20;
+  if ($value$plusargs("load=%d", value)) u_fabric.load_percent = value;
+  if ($value$plusargs("mac_stall=%d", value)) u_mac.stall_permille = value;
+endtask
+
 // Every class holds many flows of 64-byte packets, each packet one to six
 // buckets after the one before, and the last class also holds flows of which
 // many packets fit in one bucket half. The MAC stalls often, so the buffer fills
@@ -255,7 +270,6 @@ endtask
 // one search per slot.
 task automatic test_walker_contention();  /*verilator no_inline_task*/
   int unsigned flow;
-  int unsigned value;
   int unsigned last_class;
   int unsigned spread_flows;
   int unsigned last_spread_flows;
@@ -294,15 +308,7 @@ task automatic test_walker_contention();  /*verilator no_inline_task*/
   end
 
   // Stall the MAC so that the buffer fills
-  u_fabric.length_mode = 1;
-  u_fabric.fixed_length = 64;
-  u_fabric.burst_mean = 1;
-  u_fabric.load_percent = 300;
-  u_mac.paced = 0;
-  u_mac.stall_permille = 100;
-  u_mac.max_stall = 20;
-  if ($value$plusargs("load=%d", value)) u_fabric.load_percent = value;
-  if ($value$plusargs("mac_stall=%d", value)) u_mac.stall_permille = value;
+  walker_overload();
   tb_note($sformatf(
           "%0d spread flows in classes 0 to %0d, %0d spread and %0d dense flows in class %0d, %s",
           spread_flows,
@@ -376,15 +382,7 @@ task automatic test_walker_starved();  /*verilator no_inline_task*/
   end
 
   // Overload the port so that pushouts fill the slots the MAC leaves
-  u_fabric.length_mode = 1;
-  u_fabric.fixed_length = 64;
-  u_fabric.burst_mean = 1;
-  u_fabric.load_percent = 300;
-  u_mac.paced = 0;
-  u_mac.stall_permille = 100;
-  u_mac.max_stall = 20;
-  if ($value$plusargs("load=%d", value)) u_fabric.load_percent = value;
-  if ($value$plusargs("mac_stall=%d", value)) u_mac.stall_permille = value;
+  walker_overload();
   tb_note($sformatf(
           "%0d spread flows (steps of up to %0d buckets) and %0d dense flows per class, %s",
           spread_flows,

@@ -191,6 +191,15 @@ task automatic weight_phase_deep();
   drain_all();
 endtask
 
+// Write one of the weights at random points, each a few slots ahead
+task automatic weight_random_writes(int unsigned writes, int unsigned gap, int unsigned spread,
+                                    int unsigned weights[5]);
+  for (int unsigned i = 0; i < writes; i++) begin
+    wait_cycles(gap + $urandom % spread);
+    weight_write_at(weight_slot_end(8 + $urandom % 3), weights[$urandom%5]);
+  end
+endtask
+
 // Writes at random points while the flow holds one or two packets
 task automatic weight_phase_shallow(int unsigned writes);
   int unsigned limit;
@@ -204,10 +213,7 @@ task automatic weight_phase_shallow(int unsigned writes);
   u_mac.max_stall = 20;
   weight_feed_on = 1;
   wait_cycles(400);
-  for (int unsigned i = 0; i < writes; i++) begin
-    wait_cycles(40 + $urandom % 200);
-    weight_write_at(weight_slot_end(8 + $urandom % 3), weights[$urandom%5]);
-  end
+  weight_random_writes(writes, 40, 200, weights);
   weight_feed_on = 0;
   u_mac.stall_permille = 0;
   drain_all();
@@ -542,10 +548,7 @@ task automatic unfetched_load(int unsigned writes);
   u_mac.stall_permille = 5;
   u_mac.max_stall = 20;
   u_fabric.running = 1;
-  for (int unsigned i = 0; i < writes; i++) begin
-    wait_cycles(60 + $urandom % 240);
-    weight_write_at(weight_slot_end(8 + $urandom % 3), weights[$urandom%5]);
-  end
+  weight_random_writes(writes, 60, 240, weights);
   u_fabric.running = 0;
   u_mac.stall_permille = 0;
   drain_all();
