@@ -6,17 +6,27 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${BUILD_DIR:-$root/build/formal/conservation_sim}
 runs=${RUNS:-$(grep -v "^#" "$root/dv/tests/cases/conservation_seeds.txt")}
 cycles=${CYCLES:-20000}
-jobs=${JOBS:-8}
+jobs=${JOBS:-$(nproc)}
 
 command -v verilator >/dev/null || { echo "FAIL: verilator not found"; exit 1; }
 mkdir -p "$build"
 
+# Compile through ccache where it is installed, with sources named relative to
+# the root so that ccache can reuse the C++ of one copy of the tree in another
+cd "$root" || exit 1
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  export CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+
 # Build the harness with its random stimulus
 echo "build: conservation harness, 16 flows, 16 cells, 1 delay class, 64 buckets per zone"
 if ! verilator --binary --assert -Wall --x-initial unique --x-assign unique -j "$jobs" \
-  --top-module conservation_tb --Mdir "$build/obj" -o sim "$root/lint/waivers.vlt" \
-  -F "$root/rtl/sqm.f" "$root/formal/conservation/conservation_proof.sv" \
-  "$root/formal/conservation/conservation_tb.sv" >"$build/build.log" 2>&1; then
+  --top-module conservation_tb --Mdir "$build/obj" -o sim lint/waivers.vlt \
+  -F rtl/sqm.f formal/conservation/conservation_proof.sv \
+  formal/conservation/conservation_tb.sv >"$build/build.log" 2>&1; then
   cat "$build/build.log"
   echo "FAIL: build of the conservation harness"
   exit 1

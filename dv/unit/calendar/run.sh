@@ -5,14 +5,24 @@ set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${BUILD_DIR:-$root/build/calendar/unit}
 cases=$root/dv/tests/cases/calendar_unit.txt
-jobs=${JOBS:-8}
-sources=("$root/dv/unit/calendar/waivers.vlt" "$root/rtl/sqm_pkg.sv" "$root/rtl/sqm_calendar_mux.sv"
-  "$root/rtl/sqm_first_set.sv" "$root/rtl/sqm_calendar_plane.sv" "$root/rtl/sqm_calendar_search.sv"
-  "$root/rtl/sqm_calendar.sv"
-  "$root/dv/unit/calendar/tb_calendar.sv")
+jobs=${JOBS:-$(nproc)}
+# Sources are named relative to the root, so that ccache can reuse the C++ of
+# one copy of the tree in another.
+sources=(dv/unit/calendar/waivers.vlt rtl/sqm_pkg.sv rtl/sqm_calendar_mux.sv rtl/sqm_first_set.sv
+  rtl/sqm_calendar_plane.sv rtl/sqm_calendar_search.sv rtl/sqm_calendar.sv
+  dv/unit/calendar/tb_calendar.sv)
 
 command -v verilator >/dev/null || { echo "FAIL: verilator not found"; exit 1; }
 [ -r "$cases" ] || { echo "FAIL: $cases not found"; exit 1; }
+
+# Compile through ccache where it is installed
+cd "$root" || exit 1
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  export CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
 
 # Build each configuration once
 mkdir -p "$build"

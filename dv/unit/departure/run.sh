@@ -6,17 +6,28 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${BUILD_DIR:-$root/build/departure/unit}
 cases=$root/dv/tests/cases/departure_unit.txt
 known=$root/dv/tests/cases/known_failures.txt
-jobs=${JOBS:-8}
+jobs=${JOBS:-$(nproc)}
 timeout=${RUN_TIMEOUT:-600}
 # The whole RTL file list is read, so that a unit split into more files still builds.
-sources=("$root/dv/unit/departure/waivers.vlt" -F "$root/rtl/sqm.f"
-  "$root/dv/unit/departure/departure_model_pkg.sv" "$root/dv/unit/departure/tb_departure.sv")
+# Sources are named relative to the root, so that ccache can reuse the C++ of
+# one copy of the tree in another.
+sources=(dv/unit/departure/waivers.vlt -F rtl/sqm.f dv/unit/departure/departure_model_pkg.sv
+  dv/unit/departure/tb_departure.sv)
 
 command -v verilator >/dev/null || { echo "FAIL: verilator not found"; exit 1; }
 [ -r "$cases" ] || { echo "FAIL: $cases not found"; exit 1; }
 for source in "$root/rtl/sqm.f" "$root/dv/unit/departure/tb_departure.sv"; do
   [ -r "$source" ] || { echo "FAIL: $source not found"; exit 1; }
 done
+
+# Compile through ccache where it is installed
+cd "$root" || exit 1
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  export CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
 
 # Build each configuration once
 mkdir -p "$build"
@@ -27,7 +38,7 @@ for config in $configs; do
   echo "build: $classes classes, $buckets buckets per zone"
   if ! verilator --binary --assert -Wall --x-initial unique --x-assign unique -j "$jobs" \
     -GNUM_CLASSES="$classes" -GBUCKETS_PER_ZONE="$buckets" --top-module tb_departure \
-    -I"$root/dv/unit/departure" --Mdir "$build/$config" -o sim "${sources[@]}" \
+    -Idv/unit/departure --Mdir "$build/$config" -o sim "${sources[@]}" \
     >"$build/$config.build.log" 2>&1; then
     tail -n 30 "$build/$config.build.log"
     echo "FAIL: build of $classes classes, $buckets buckets per zone"

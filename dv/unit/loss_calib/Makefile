@@ -6,16 +6,27 @@ SEEDS     ?= $(shell cat $(ROOT)/dv/tests/cases/loss_calib_seeds.txt)
 INTERVALS ?= 4
 DELAY_CLASSES ?= 4 2
 
-SOURCES = $(ROOT)/rtl/sqm_pkg.sv \
-          $(ROOT)/rtl/sqm_loss_calib_divider.sv \
-          $(ROOT)/rtl/sqm_loss_calib_meter.sv \
-          $(ROOT)/rtl/sqm_loss_calib_counter.sv \
-          $(ROOT)/rtl/sqm_loss_calib.sv \
-          $(ROOT)/dv/unit/loss_calib/loss_calib_model.sv \
-          $(ROOT)/dv/unit/loss_calib/tb_loss_calib.sv
+# Sources are named relative to the root, so that ccache can reuse the C++ of
+# one copy of the tree in another.
+SOURCES = rtl/sqm_pkg.sv \
+          rtl/sqm_loss_calib_divider.sv \
+          rtl/sqm_loss_calib_meter.sv \
+          rtl/sqm_loss_calib_counter.sv \
+          rtl/sqm_loss_calib.sv \
+          dv/unit/loss_calib/loss_calib_model.sv \
+          dv/unit/loss_calib/tb_loss_calib.sv
 
 VERILATOR_FLAGS = --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
                   --top-module tb_loss_calib
+
+# Compile through ccache where it is installed
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(ROOT)/build/ccache
+export CCACHE_BASEDIR := $(ROOT)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 
 .PHONY: test build
 test: build
@@ -33,8 +44,8 @@ test: build
 
 build: $(foreach n,$(DELAY_CLASSES),$(BUILD_DIR)/dc$(n)/tb_loss_calib)
 
-$(BUILD_DIR)/dc%/tb_loss_calib: $(SOURCES)
+$(BUILD_DIR)/dc%/tb_loss_calib: $(addprefix $(ROOT)/,$(SOURCES))
 	@echo "loss_calib: building with $* delay classes"
 	@mkdir -p $(@D)
-	verilator $(VERILATOR_FLAGS) -GNUM_DELAY_CLASSES=$* -Mdir $(@D)/obj -o ../tb_loss_calib \
+	cd $(ROOT) && verilator $(VERILATOR_FLAGS) -GNUM_DELAY_CLASSES=$* -Mdir $(@D)/obj -o ../tb_loss_calib \
 	  $(SOURCES) > $(@D)/build.log 2>&1 || (tail -20 $(@D)/build.log; exit 1)
