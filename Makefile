@@ -152,9 +152,10 @@ $(FORMAL_TARGETS): formal-%:
 coverage: check-filelist
 	scripts/coverage.sh $(REGRESS_LISTS)
 
-# Apply each mutant of the table to a copy and run its test
+# Apply each mutant of the table to a copy and run its test. Two tests run at
+# once even on two cores, because a unit test runs its seeds one at a time.
 mutants: check-filelist
-	scripts/mutants/run.py --jobs $$((($$(nproc) + 1) / 2)) --timeout 1500
+	scripts/mutants/run.py --jobs $$(( $$(nproc) > 3 ? ($$(nproc) + 1) / 2 : 2 )) --timeout 1500
 
 # Synthesize and time a build, or one unit as top with its default parameters
 # (outside CI), for example make synth UNIT=sqm_admission or make synth BUILD=min
