@@ -135,14 +135,16 @@ Verification
   compiled, because its runs of up to 30,000,000 cycles at the default size
   need several hours on the cores that were free. The README gives the
   figures of the RTL that it last ran on.
-* ``.ci/run`` takes 40 minutes on the eight cores of this machine but uses
-  297 minutes of CPU time, so a machine with two cores would need about two
-  and a half hours, beyond the 120 minutes that CI allows. The two-core time
-  was not measured. The release before used 156 minutes of CPU time and took
+* ``.ci/run`` takes 40 minutes on the eight cores of this machine but used
+  297 minutes of CPU time before the unit tests compiled through ccache. The
+  cache saves ``make mutants`` about 26 to 30 minutes of CPU time (see the
+  README), so a machine with two cores would still need about 134 to 136
+  minutes, beyond the 120 minutes that CI allows. The two-core time was not
+  measured. The release before used 156 minutes of CPU time and took
   84 minutes on two cores. In the eight-core run, ``make elab`` (one Yosys
   process) took 28 minutes and the departure and calendar unit tests 28 and
-  21 minutes, and ``make mutants`` runs both unit tests again as baselines.
-  The split of the CPU time over the targets was not measured.
+  21 minutes. The CPU time of the unit tests and of one regression build was
+  measured on two cores, and the split of the rest over the targets was not.
 
 Sign-off
 --------

@@ -92,11 +92,44 @@ Debian packages here. It then runs `make lint`, `make elab`, `make formal`,
 and `make coverage` after `make test`. Each log is kept in `build/ci/`, and
 the last line is the test summary. No run has been moved out of CI.
 
+The unit tests compile through ccache, as the regression does, with their
+sources named relative to the root. A mutant copy of the tree then
+recompiles only the C++ that its change touches, and a baseline of
+`make mutants` that starts after `make test` has built the same unit finds
+every object in the cache. The unit builds keep Verilator's `-Os`, because
+`-O0` and `-O1` slowed the runs as much as they sped up the builds
+(`dv/unit/departure/run.sh` used 601 s of CPU time at `-O0`, 526 s at `-O1`
+and 518 s at `-Os`, and the calendar runs took about 60 s at `-O0` instead
+of 7 s).
+
+The table gives the CPU time (user plus system) of the parts measured on two
+cores (`taskset -c 0,1` with `JOBS=2`). The other cores of the machine were
+busy, so the wall times are longer than on an idle machine. Each unit test
+ran once without ccache and once with it, one after the other from an empty
+cache in the order of the table, and the copies of the tree then used the
+cache that those runs filled.
+
+| Command | CPU time without ccache | CPU time with ccache | Wall time with ccache |
+|---|---|---|---|
+| `dv/unit/departure/run.sh` | 518 s | 573 s | 555 s |
+| `dv/unit/calendar/run.sh` | 352 s | 275 s | 229 s |
+| `formal/conservation/run_sim.sh` | 99 s | 74 s | 48 s |
+| `make -C dv/unit/loss_calib test` | 178 s | 165 s | 138 s |
+| `dv/unit/calendar/run.sh` in an unmodified copy | | 43 s | 47 s |
+| `dv/unit/calendar/run.sh` in a copy with mutant m006 | | 152 s | 131 s |
+| `dv/unit/departure/run.sh` in a copy with mutant m005 | | 486 s | 420 s |
+| `make -C dv/unit/loss_calib test` in a copy with mutant m032 | | 32 s | 30 s |
+| `COVERAGE=1 dv/run_regress.sh` on the line `min one_class 5 +packets=10000`, nearly all of it the build | | 646 s | 654 s |
+
 On this release `.ci/run` took 40 minutes (2,403 s) on a clean clone with an
 empty `HOME` on all eight cores of this machine, with every target passing,
-and used 297 minutes of CPU time (285 user and 12 system). A run limited to
-two cores was not measured. From its CPU time it would take about two and a
-half hours, beyond the 120 minutes that CI allows (see
+and used 297 minutes of CPU time (285 user and 12 system). That run was made
+before the unit tests compiled through ccache. From the figures above, the
+three unit tests in `make mutants` (baselines and ten mutants) drop from
+3,690 s of CPU time to 2,150 s, or 1,920 s when the calendar baseline finds
+the objects of `make test`, counting each mutant like the one measured. A run of `.ci/run` limited to two cores was not
+made. From the CPU time less this saving it would take about 134 to 136
+minutes, still beyond the 120 minutes that CI allows (see
 `doc/known_issues.rst`).
 
 ## Measured results
