@@ -143,8 +143,9 @@ Verification
   measured. The release before used 156 minutes of CPU time and took
   84 minutes on two cores. In the eight-core run, ``make elab`` (one Yosys
   process) took 28 minutes and the departure and calendar unit tests 28 and
-  21 minutes. The CPU time of the unit tests and of one regression build was
-  measured on two cores, and the split of the rest over the targets was not.
+  21 minutes. On two cores the CPU time of the unit tests, one regression
+  build, ``make lint``, ``make elab`` and ``make formal`` was measured (see
+  the README), and that of the other targets was not.
 
 Sign-off
 --------

@@ -120,6 +120,9 @@ cache that those runs filled.
 | `dv/unit/departure/run.sh` in a copy with mutant m005 | | 486 s | 420 s |
 | `make -C dv/unit/loss_calib test` in a copy with mutant m032 | | 32 s | 30 s |
 | `COVERAGE=1 dv/run_regress.sh` on the line `min one_class 5 +packets=10000`, nearly all of it the build | | 646 s | 654 s |
+| `make lint` | | 28 s | 28 s |
+| `make formal`, over half of it in `formal/calendar/calendar.sby` | | 1,227 s | 1,211 s |
+| `make elab` (5.1 GB peak) | | 362 s | 444 s |
 
 On this release `.ci/run` took 40 minutes (2,403 s) on a clean clone with an
 empty `HOME` on all eight cores of this machine, with every target passing,
