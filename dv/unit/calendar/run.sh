@@ -4,7 +4,7 @@
 set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${BUILD_DIR:-$root/build/calendar/unit}
-cases=$root/dv/tests/cases/calendar_unit.txt
+cases=$(realpath -m "${1:-$root/dv/tests/cases/calendar_unit.txt}")
 jobs=${JOBS:-$(nproc)}
 # Sources are named relative to the root, so that ccache can reuse the C++ of
 # one copy of the tree in another.

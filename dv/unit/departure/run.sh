@@ -4,7 +4,7 @@
 set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${BUILD_DIR:-$root/build/departure/unit}
-cases=$root/dv/tests/cases/departure_unit.txt
+cases=$(realpath -m "${1:-$root/dv/tests/cases/departure_unit.txt}")
 known=$root/dv/tests/cases/known_failures.txt
 jobs=${JOBS:-$(nproc)}
 timeout=${RUN_TIMEOUT:-600}

@@ -291,6 +291,12 @@ results before its verdict.
 | loss calibration | `make -C dv/unit/loss_calib test` | `dv/tests/cases/loss_calib_seeds.txt` |
 | conservation assertions | `formal/conservation/run_sim.sh` | `dv/tests/cases/conservation_seeds.txt` |
 
+The calendar and departure runners take another case list as their argument.
+The mutant rows of these two units run shorter lists of one configuration
+each, `dv/tests/cases/calendar_mutant.txt` (2 classes, 1,024 buckets per
+zone) and `dv/tests/cases/departure_mutant.txt` (8 classes, 1,024 buckets per
+zone), so that each mutant builds one configuration instead of four or two.
+
 The departure testbench (`dv/unit/departure/tb_departure.sv`) connects
 `sqm_departure` to the real `sqm_queue_mem`, `sqm_calendar` and
 `sqm_virtual_time` as `sqm_top` does. It plays the admission unit itself: it
