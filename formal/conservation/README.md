@@ -153,6 +153,58 @@ full discard (289) at the discard port. No assertion of the design or the
 harness failed, and the assumptions of the harness held, because Verilator
 checks them as assertions.
 
+## Fixed-trace covers
+
+The cover run of the narrowed harness gives no answer after step 35, so the
+other covers are reached on fixed traces. `conservation_trace_proof.sv`
+instantiates `conservation_narrow_proof` with its default parameters, which
+are those of `conservation_narrow_deep.sby`, and adds assumptions only. Its
+one register, a cycle counter, drives no input of the narrowed harness.
+From step 0 the assumptions fix these inputs:
+
+| Input | Rule |
+| --- | --- |
+| Enqueue transfer i, for i below `TRANSFERS` | flow from bit i of `FLOWS`, 9,216 bytes where bit i of `JUMBOS` is set and 64 bytes elsewhere, handle i |
+| `i_tx_ready` and `i_disc_ready` in step k, for k below `STEPS` | bit k of `TX_READY` and of `DISC_READY` |
+| Watched handles | the two highest handles, which are never offered |
+
+Every value that these rules allow is also allowed by the narrowed harness,
+whose own assumptions stay in force. Each trace of the fixed-trace harness
+is therefore a trace of the narrowed harness, and a cover reached in step k
+below 40 lies on a trace on which `conservation_narrow_deep.sby` checked
+every assertion in every step up to k. The cover runs take the assertions
+as assumptions, as the narrowed cover run does. This removes no trace below
+step 40, for the same reason. A ready pattern that broke a rule of the
+narrowed harness (such as `i_tx_ready` high before the credits are spent)
+would leave no trace at all, and the run would then reach no cover.
+
+Both traces come from 23,000 Verilator runs of the narrowed harness with
+random choices, 170 cycles each, from a scratch testbench that is not kept.
+The assumptions and assertions of the harness held in every run, and the
+assertions of the design were compiled out (`SYNTHESIS`). The earliest steps were the same
+as in the 300 runs above: 35 for a restart by pushout (reached in 3,533
+runs) and for a pushout after a departure (7,564), 37 for a departure after
+a pushout (3,682), and 38 for a pushout (7,569) and a full discard (5,110)
+at the discard port. No run reached all five before step 39, and 181 runs
+reached all five by step 39. Each trace fixes the first 17 transfers and
+the ready patterns of steps 0 to 39. The first five transfers are those
+that the narrowed harness fixes.
+
+| Cover | Step in `conservation_trace_restart_cover_deep.sby` | Step in `conservation_trace_departure_cover_deep.sby` | Earliest step in simulation |
+| --- | --- | --- | --- |
+| `c_pushout` | 38 | 38 | 38 |
+| `c_full_discard` | 38 | 38 | 38 |
+| `c_restart_by_pushout` | 35 | 39 | 35 |
+| `c_departure_after_pushout` | 39 | 37 | 37 |
+| `c_pushout_after_departure` | 35 | 35 | 35 |
+
+The steps in the first two columns are those that the cover runs reached
+(see Results). The narrowed cover run shows that no cover is reachable
+before step 35 in the whole narrowed environment, so step 35 is the
+earliest possible for a restart by pushout and for a pushout after a
+departure. That steps 37 and 38 are the earliest for the other three events
+is known from simulation only.
+
 ## Running
 
 `conservation_pushout_deep.sby` runs the same harness at 16 cells on `abc bmc3`,
@@ -176,6 +228,8 @@ sby -f -d ../../build/formal/conservation_deep conservation_deep.sby
 sby -f -d ../../build/formal/conservation_cover_deep conservation_cover_deep.sby
 sby -f -d ../../build/formal/conservation_narrow_deep conservation_narrow_deep.sby
 sby -f -d ../../build/formal/conservation_narrow_cover_deep conservation_narrow_cover_deep.sby
+sby -f -d ../../build/formal/conservation_trace_restart_cover_deep conservation_trace_restart_cover_deep.sby
+sby -f -d ../../build/formal/conservation_trace_departure_cover_deep conservation_trace_departure_cover_deep.sby
 ```
 
 The narrowed cover run takes the assertions as assumptions
@@ -183,6 +237,13 @@ The narrowed cover run takes the assertions as assumptions
 checks them at every step up to its depth. It checks every step from 0,
 because a single query at a skipped-to step gave no answer in the runs of
 the results table.
+
+The fixed-trace cover runs give the trace as `-G` parameters of
+`read_slang` and map the memories to flip-flops in the SMT model
+(`smtbmc --nomem`). With the memories as SMT arrays, bitwuzla took more
+than 10 minutes to write the first trace of a reached cover, and a run
+writes one trace for each step in which it reaches a cover. The solving
+time was about the same either way.
 
 The concurrent assertions run in Verilator with random stimulus from
 `conservation_tb.sv`:
@@ -210,17 +271,17 @@ and checks that every accepted handle left and that `occupancy` is 0. Seeds
 
 ### Narrowed harness runs
 
-The narrowed proof passes 40 steps, to cycle 164, which is 34 cycles of
-traffic after the sweep. Its cover run shows that no cover can be reached
-before step 35 and that a pushout of a class in the slot after a departure
-from the same class is reached in step 35, so that pushout and the
-departure before it lie inside the proved bound. The other events lie
-inside the bound in simulation (steps 35 to 38, see Narrowed harness), but
-no formal cover has reached them yet. A restart by pushout, a departure in
-the slot after a pushout and a pushout or full discard at the discard port
-are therefore not shown to be inside the bound by a proof. With any length
-up to 14,336 bytes after the fixed transfers (`WIDE_LENGTHS = 1`), steps 0
-to 38 pass and step 39 did not finish.
+The narrowed proof passes 40 steps (steps 0 to 39), to cycle 164, which
+is 34 cycles of traffic after the sweep. Its cover run shows that no cover
+can be reached before step 35 and reaches a pushout of a class in the slot
+after a departure from the same class in step 35. The fixed-trace cover
+runs reach the other events inside the same bound (see Fixed-trace covers):
+a restart by pushout in step 35, a departure of a class in the slot after a
+pushout from it in step 37, and a pushout and a full discard at the discard
+port in step 38. Each of these events therefore lies on a trace on which
+the narrowed proof checks every assertion. With any length up to 14,336
+bytes after the fixed transfers (`WIDE_LENGTHS = 1`), steps 0 to 38 pass
+and step 39 did not finish.
 
 Each run below was made once, with every solver under a 6 GB
 virtual-memory cap, on the shared 8-core machine at a load between 20 and
@@ -228,7 +289,13 @@ virtual-memory cap, on the shared 8-core machine at a load between 20 and
 
 | Run | Environment | Depth | Run time | Result |
 | --- | --- | --- | --- | --- |
-| `conservation_narrow_deep.sby` (smtbmc, bitwuzla) | as committed | 40 steps (to cycle 164) | 14 min 48 s, 12 min 28 s of process time (steps 0 to 26 in 2 min 38 s, step 38 about 1.5 min) | pass |
+| `conservation_narrow_deep.sby` (smtbmc, bitwuzla) | before `WIDE_LENGTHS` and `LEAD_JUMBOS` | 40 steps (to cycle 164) | 14 min 48 s, 12 min 28 s of process time (steps 0 to 26 in 2 min 38 s, step 38 about 1.5 min) | pass |
+| `conservation_narrow_deep.sby` (smtbmc, bitwuzla), second run | as committed | 40 steps (to cycle 164) | 15 min 54 s, 10 min 37 s of process time (step 39 in 2 min 44 s) | pass |
+| `conservation_trace_restart_cover_deep.sby` (smtbmc, bitwuzla) | restart trace, memories as SMT arrays | 40 steps asked | 18 min 56 s, 6 min 41 s to step 35 | `c_restart_by_pushout` and `c_pushout_after_departure` reached in step 35, then stopped after 11 min of writing the first trace |
+| `conservation_trace_departure_cover_deep.sby` (smtbmc, bitwuzla) | departure trace, memories as SMT arrays | 40 steps asked | 18 min, 6 min 51 s to step 35 | `c_pushout_after_departure` reached in step 35, then stopped after 10 min of writing the first trace |
+| `yosys-smtbmc` by hand on the model of the row above, with no trace files | departure trace, memories as SMT arrays | 40 steps | 11 min 20 s, 8 min 45 s of process time | all five covers reached, in steps 35 (`c_pushout_after_departure`), 37 (`c_departure_after_pushout`), 38 (`c_pushout`, `c_full_discard`) and 39 (`c_restart_by_pushout`) |
+| `conservation_trace_restart_cover_deep.sby` (smtbmc `--nomem`, bitwuzla) | as committed | 40 steps | 13 min 20 s, 8 min 22 s of process time (an identical copy, run before a change of white space only in the harness, gave the same steps in 11 min 25 s) | pass, all five covers reached, in steps 35 (`c_restart_by_pushout`, `c_pushout_after_departure`), 38 (`c_pushout`, `c_full_discard`) and 39 (`c_departure_after_pushout`) |
+| `conservation_trace_departure_cover_deep.sby` (smtbmc `--nomem`, bitwuzla) | as committed | 40 steps | 11 min 16 s, 8 min 4 s of process time | pass, all five covers reached, in steps 35 (`c_pushout_after_departure`), 37 (`c_departure_after_pushout`), 38 (`c_pushout`, `c_full_discard`) and 39 (`c_restart_by_pushout`) |
 | `conservation_narrow_cover_deep.sby` (smtbmc, bitwuzla) | as committed | 39 steps asked, checked from step 0 | 27 min 44 s, of which 23 min in step 35 | no cover in steps 0 to 34, `c_pushout_after_departure` reached in step 35, then stopped without an answer for the other four |
 | same cover run without `c_restart_by_pushout` | as committed | 39 steps asked | 26 min, of which 20 min in step 35 | no cover in steps 0 to 34, `c_pushout_after_departure` reached in step 35, then stopped without an answer for the other three |
 | same proof with `WIDE_LENGTHS = 1` | any length up to 14,336 bytes after the first five | 40 steps asked | 48 min, steps 0 to 38 in 34 min 44 s of solver time | stopped 12 min into step 39, steps 0 to 38 pass |
@@ -245,9 +312,10 @@ virtual-memory cap, on the shared 8-core machine at a load between 20 and
 | cover of `c_restart_by_pushout` only, assertions as assumptions (smtbmc, bitwuzla) | as committed | step 35 only | 1 min 42 s in step 35 | stopped for the committed cover run |
 | cover, all covers (smtbmc, bitwuzla), 73 cells | lengths of 64 to 256 bytes, no fixed first transfers | checked from step 30 | 9 min 21 s in step 30 | stopped, because 73 cells is not a power of two |
 
-The narrowed proof and its cover run were made before the parameters
-`WIDE_LENGTHS` and `LEAD_JUMBOS` were added to the harness. At their
-default values the harness is the same logic.
+The first run of the narrowed proof and its cover run were made before the
+parameters `WIDE_LENGTHS` and `LEAD_JUMBOS` were added to the harness. At
+their default values the harness is the same logic, and the second run of
+the proof is of the committed files.
 
 The solver that "ended without an answer" closed its pipe to `yosys-smtbmc`,
 most likely at the memory cap. A run that was stopped has no result beyond
@@ -325,3 +393,12 @@ proves:
 - The first 125 cycles are simulated with one fixed set of APB writes, not
   proved. The bound then reaches 40 steps, 34 cycles after the end of the
   sweep.
+
+The covers of the special cases are reached on two fixed traces (see
+Fixed-trace covers). They show that each case falls inside the bound of
+the narrowed proof on at least one trace. They do not show that every way
+to reach a case is inside the bound. Each case is reached in one of the
+last five steps of the bound, so the proof checks at most four cycles after
+it (one cycle after a full discard). A departure after a pushout and a pushout
+at the discard port are not reached before steps 37 and 38 in simulation,
+which is not a proof that they cannot come earlier.
