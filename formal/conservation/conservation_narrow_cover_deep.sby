@@ -6,7 +6,7 @@ depth 39
 vcd off
 
 [engines]
-smtbmc --nopresat bitwuzla
+smtbmc --nopresat --nomem bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL --top conservation_narrow_proof -F sqm.f conservation_proof.sv conservation_narrow_proof.sv

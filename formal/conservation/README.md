@@ -155,12 +155,15 @@ checks them as assertions.
 
 ## Fixed-trace covers
 
-The cover run of the narrowed harness gives no answer after step 35, so the
-other covers are reached on fixed traces. `conservation_trace_proof.sv`
-instantiates `conservation_narrow_proof` with its default parameters, which
-are those of `conservation_narrow_deep.sby`, and adds assumptions only. Its
-one register, a cycle counter, drives no input of the narrowed harness.
-From step 0 the assumptions fix these inputs:
+Two further cover runs reach the same events on fixed traces. They were
+written while the narrowed cover run still gave no answer after step 35,
+which was the time that bitwuzla took to write the first trace with the
+memories as SMT arrays (see Running). They stay as a shorter check on two
+known traces. `conservation_trace_proof.sv` instantiates
+`conservation_narrow_proof` with its default parameters, which are those
+of `conservation_narrow_deep.sby`, and adds assumptions only. Its one
+register, a cycle counter, drives no input of the narrowed harness. From
+step 0 the assumptions fix these inputs:
 
 | Input | Rule |
 | --- | --- |
@@ -181,16 +184,16 @@ would leave no trace at all, and the run would then reach no cover.
 Both traces come from 23,000 Verilator runs of the narrowed harness with
 random choices, 170 cycles each, from a scratch testbench that is not kept.
 The assumptions and assertions of the harness held in every run, and the
-assertions of the design were compiled out (`SYNTHESIS`). The earliest steps were the same
-as in the 300 runs above: 35 for a restart by pushout (reached in 3,533
-runs) and for a pushout after a departure (7,564), 37 for a departure after
-a pushout (3,682), and 38 for a pushout (7,569) and a full discard (5,110)
-at the discard port. No run reached all five before step 39, and 181 runs
+assertions of the design were compiled out (`SYNTHESIS`). The earliest
+steps were the same as in the 300 runs above: 35 for a restart by pushout
+(reached there in 3,533 runs) and for a pushout after a departure (7,564),
+37 for a departure after a pushout (3,682), and 38 for a pushout (7,569)
+and a full discard (5,110) at the discard port. No run reached all five before step 39, and 181 runs
 reached all five by step 39. Each trace fixes the first 17 transfers and
 the ready patterns of steps 0 to 39. The first five transfers are those
 that the narrowed harness fixes.
 
-| Cover | Step in `conservation_trace_restart_cover_deep.sby` | Step in `conservation_trace_departure_cover_deep.sby` | Earliest step in simulation |
+| Cover | Step in `conservation_trace_restart_cover_deep.sby` | Step in `conservation_trace_departure_cover_deep.sby` | Step in `conservation_narrow_cover_deep.sby` |
 | --- | --- | --- | --- |
 | `c_pushout` | 38 | 38 | 38 |
 | `c_full_discard` | 38 | 38 | 38 |
@@ -198,12 +201,9 @@ that the narrowed harness fixes.
 | `c_departure_after_pushout` | 39 | 37 | 37 |
 | `c_pushout_after_departure` | 35 | 35 | 35 |
 
-The steps in the first two columns are those that the cover runs reached
-(see Results). The narrowed cover run shows that no cover is reachable
-before step 35 in the whole narrowed environment, so step 35 is the
-earliest possible for a restart by pushout and for a pushout after a
-departure. That steps 37 and 38 are the earliest for the other three events
-is known from simulation only.
+Each step is the one in which the run reached the cover (see Results). The
+narrowed cover run checks the whole narrowed environment, so no cover is
+reachable there in an earlier step than in its column.
 
 ## Running
 
@@ -238,12 +238,12 @@ checks them at every step up to its depth. It checks every step from 0,
 because a single query at a skipped-to step gave no answer in the runs of
 the results table.
 
-The fixed-trace cover runs give the trace as `-G` parameters of
-`read_slang` and map the memories to flip-flops in the SMT model
-(`smtbmc --nomem`). With the memories as SMT arrays, bitwuzla took more
-than 10 minutes to write the first trace of a reached cover, and a run
-writes one trace for each step in which it reaches a cover. The solving
-time was about the same either way.
+The narrowed and fixed-trace cover runs map the memories to flip-flops in
+the SMT model (`smtbmc --nomem`). With the memories as SMT arrays, bitwuzla
+took more than 10 minutes to write the first trace of a reached cover, and
+a run writes a trace each time it reaches a cover. The time to solve each
+step was about the same either way. The fixed-trace runs give the trace as
+`-G` parameters of `read_slang`.
 
 The concurrent assertions run in Verilator with random stimulus from
 `conservation_tb.sv`:
@@ -272,14 +272,14 @@ and checks that every accepted handle left and that `occupancy` is 0. Seeds
 ### Narrowed harness runs
 
 The narrowed proof passes 40 steps (steps 0 to 39), to cycle 164, which
-is 34 cycles of traffic after the sweep. Its cover run shows that no cover
-can be reached before step 35 and reaches a pushout of a class in the slot
-after a departure from the same class in step 35. The fixed-trace cover
-runs reach the other events inside the same bound (see Fixed-trace covers):
-a restart by pushout in step 35, a departure of a class in the slot after a
-pushout from it in step 37, and a pushout and a full discard at the discard
-port in step 38. Each of these events therefore lies on a trace on which
-the narrowed proof checks every assertion. With any length up to 14,336
+is 34 cycles of traffic after the sweep. Its cover run reaches every cover
+inside that bound: a restart by pushout and a pushout of a class in the
+slot after a departure from it in step 35, a departure of a class in the
+slot after a pushout from it in step 37, and a pushout and a full discard
+at the discard port in step 38. No cover is reachable in an earlier step.
+Each of these events therefore lies on a trace on which the narrowed proof
+checks every assertion. The fixed-trace cover runs reach the same events
+in the same bound (see Fixed-trace covers). With any length up to 14,336
 bytes after the fixed transfers (`WIDE_LENGTHS = 1`), steps 0 to 38 pass
 and step 39 did not finish.
 
@@ -296,8 +296,9 @@ virtual-memory cap, on the shared 8-core machine at a load between 20 and
 | `yosys-smtbmc` by hand on the model of the row above, with no trace files | departure trace, memories as SMT arrays | 40 steps | 11 min 20 s, 8 min 45 s of process time | all five covers reached, in steps 35 (`c_pushout_after_departure`), 37 (`c_departure_after_pushout`), 38 (`c_pushout`, `c_full_discard`) and 39 (`c_restart_by_pushout`) |
 | `conservation_trace_restart_cover_deep.sby` (smtbmc `--nomem`, bitwuzla) | as committed | 40 steps | 13 min 20 s, 8 min 22 s of process time (an identical copy, run before a change of white space only in the harness, gave the same steps in 11 min 25 s) | pass, all five covers reached, in steps 35 (`c_restart_by_pushout`, `c_pushout_after_departure`), 38 (`c_pushout`, `c_full_discard`) and 39 (`c_departure_after_pushout`) |
 | `conservation_trace_departure_cover_deep.sby` (smtbmc `--nomem`, bitwuzla) | as committed | 40 steps | 11 min 16 s, 8 min 4 s of process time | pass, all five covers reached, in steps 35 (`c_pushout_after_departure`), 37 (`c_departure_after_pushout`), 38 (`c_pushout`, `c_full_discard`) and 39 (`c_restart_by_pushout`) |
-| `conservation_narrow_cover_deep.sby` (smtbmc, bitwuzla) | as committed | 39 steps asked, checked from step 0 | 27 min 44 s, of which 23 min in step 35 | no cover in steps 0 to 34, `c_pushout_after_departure` reached in step 35, then stopped without an answer for the other four |
-| same cover run without `c_restart_by_pushout` | as committed | 39 steps asked | 26 min, of which 20 min in step 35 | no cover in steps 0 to 34, `c_pushout_after_departure` reached in step 35, then stopped without an answer for the other three |
+| `conservation_narrow_cover_deep.sby` (smtbmc, bitwuzla), memories as SMT arrays | before `WIDE_LENGTHS` and `LEAD_JUMBOS` | 39 steps asked, checked from step 0 | 27 min 44 s, of which 23 min in step 35 | no cover in steps 0 to 34, `c_pushout_after_departure` reached in step 35, then stopped without an answer for the other four |
+| same cover run without `c_restart_by_pushout` | before `WIDE_LENGTHS` and `LEAD_JUMBOS` | 39 steps asked | 26 min, of which 20 min in step 35 | no cover in steps 0 to 34, `c_pushout_after_departure` reached in step 35, then stopped without an answer for the other three |
+| `conservation_narrow_cover_deep.sby` (smtbmc `--nomem`, bitwuzla) | as committed | 39 steps (steps 0 to 38), checked from step 0 | 21 min 13 s, 11 min 28 s of process time | pass, no cover in steps 0 to 34, `c_pushout_after_departure` and `c_restart_by_pushout` reached in step 35, `c_departure_after_pushout` in step 37, `c_pushout` and `c_full_discard` in step 38 |
 | same proof with `WIDE_LENGTHS = 1` | any length up to 14,336 bytes after the first five | 40 steps asked | 48 min, steps 0 to 38 in 34 min 44 s of solver time | stopped 12 min into step 39, steps 0 to 38 pass |
 | proof, no fixed first transfers (smtbmc, bitwuzla) | lengths up to 14,336 bytes | 38 steps asked | 12 min | stopped in step 22, steps 0 to 21 pass |
 | proof, no fixed first transfers (smtbmc, bitwuzla) | lengths of 64 and 9,216 bytes | 38 steps asked | 4 min 48 s | stopped in step 25, steps 0 to 24 pass |
@@ -316,6 +317,10 @@ The first run of the narrowed proof and its cover run were made before the
 parameters `WIDE_LENGTHS` and `LEAD_JUMBOS` were added to the harness. At
 their default values the harness is the same logic, and the second run of
 the proof is of the committed files.
+
+The runs with the memories as SMT arrays that stopped in step 35 after
+reaching a cover were most likely writing its trace, as the fixed-trace
+runs with arrays were (see Running).
 
 The solver that "ended without an answer" closed its pipe to `yosys-smtbmc`,
 most likely at the memory cap. A run that was stopped has no result beyond
@@ -394,11 +399,9 @@ proves:
   proved. The bound then reaches 40 steps, 34 cycles after the end of the
   sweep.
 
-The covers of the special cases are reached on two fixed traces (see
-Fixed-trace covers). They show that each case falls inside the bound of
-the narrowed proof on at least one trace. They do not show that every way
-to reach a case is inside the bound. Each case is reached in one of the
-last five steps of the bound, so the proof checks at most four cycles after
-it (one cycle after a full discard). A departure after a pushout and a pushout
-at the discard port are not reached before steps 37 and 38 in simulation,
-which is not a proof that they cannot come earlier.
+The narrowed cover run shows that each special case falls inside the bound
+of the narrowed proof on at least one trace, and the first step in which it
+can occur there. It does not show that every way to reach a case lies
+inside the bound. Each case first occurs in one of the last five steps of
+the bound, so the proof checks at most four cycles after it (one cycle
+after a full discard).
