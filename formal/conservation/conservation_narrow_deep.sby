@@ -1,7 +1,7 @@
-# Bounded proof of the narrowed harness at 128 cells, 125 simulated cycles and 40 steps
+# Bounded proof of the narrowed harness at 128 cells, 125 simulated cycles and 44 steps
 [options]
 mode bmc
-depth 40
+depth 44
 
 [engines]
 smtbmc --nopresat bitwuzla

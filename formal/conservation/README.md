@@ -174,10 +174,10 @@ step 0 the assumptions fix these inputs:
 Every value that these rules allow is also allowed by the narrowed harness,
 whose own assumptions stay in force. Each trace of the fixed-trace harness
 is therefore a trace of the narrowed harness, and a cover reached in step k
-below 40 lies on a trace on which `conservation_narrow_deep.sby` checked
-every assertion in every step up to k. The cover runs take the assertions
+below 44 lies on a trace on which `conservation_narrow_deep.sby` checked
+every assertion in every step up to 43. The cover runs take the assertions
 as assumptions, as the narrowed cover run does. This removes no trace below
-step 40, for the same reason. A ready pattern that broke a rule of the
+step 44, for the same reason. A ready pattern that broke a rule of the
 narrowed harness (such as `i_tx_ready` high before the credits are spent)
 would leave no trace at all, and the run would then reach no cover.
 
@@ -271,8 +271,8 @@ and checks that every accepted handle left and that `occupancy` is 0. Seeds
 
 ### Narrowed harness runs
 
-The narrowed proof passes 40 steps (steps 0 to 39), to cycle 164, which
-is 34 cycles of traffic after the sweep. Its cover run reaches every cover
+The narrowed proof passes 44 steps (steps 0 to 43), to cycle 168, which
+is 38 cycles of traffic after the sweep. Its cover run reaches every cover
 inside that bound: a restart by pushout and a pushout of a class in the
 slot after a departure from it in step 35, a departure of a class in the
 slot after a pushout from it in step 37, and a pushout and a full discard
@@ -290,7 +290,8 @@ virtual-memory cap, on the shared 8-core machine at a load between 20 and
 | Run | Environment | Depth | Run time | Result |
 | --- | --- | --- | --- | --- |
 | `conservation_narrow_deep.sby` (smtbmc, bitwuzla) | before `WIDE_LENGTHS` and `LEAD_JUMBOS` | 40 steps (to cycle 164) | 14 min 48 s, 12 min 28 s of process time (steps 0 to 26 in 2 min 38 s, step 38 about 1.5 min) | pass |
-| `conservation_narrow_deep.sby` (smtbmc, bitwuzla), second run | as committed | 40 steps (to cycle 164) | 15 min 54 s, 10 min 37 s of process time (step 39 in 2 min 44 s) | pass |
+| `conservation_narrow_deep.sby` (smtbmc, bitwuzla), second run | as committed, with `depth 40` | 40 steps (to cycle 164) | 15 min 54 s, 10 min 37 s of process time (step 39 in 2 min 44 s) | pass |
+| `conservation_narrow_deep.sby` (smtbmc, bitwuzla) | as committed | 44 steps (to cycle 168) | 35 min 46 s, 27 min 10 s of process time (steps 40 to 43 in 16 min 26 s), run as an identical copy of the file | pass |
 | `conservation_trace_restart_cover_deep.sby` (smtbmc, bitwuzla) | restart trace, memories as SMT arrays | 40 steps asked | 18 min 56 s, 6 min 41 s to step 35 | `c_restart_by_pushout` and `c_pushout_after_departure` reached in step 35, then stopped after 11 min of writing the first trace |
 | `conservation_trace_departure_cover_deep.sby` (smtbmc, bitwuzla) | departure trace, memories as SMT arrays | 40 steps asked | 18 min, 6 min 51 s to step 35 | `c_pushout_after_departure` reached in step 35, then stopped after 10 min of writing the first trace |
 | `yosys-smtbmc` by hand on the model of the row above, with no trace files | departure trace, memories as SMT arrays | 40 steps | 11 min 20 s, 8 min 45 s of process time | all five covers reached, in steps 35 (`c_pushout_after_departure`), 37 (`c_departure_after_pushout`), 38 (`c_pushout`, `c_full_discard`) and 39 (`c_restart_by_pushout`) |
@@ -315,8 +316,8 @@ virtual-memory cap, on the shared 8-core machine at a load between 20 and
 
 The first run of the narrowed proof and its cover run were made before the
 parameters `WIDE_LENGTHS` and `LEAD_JUMBOS` were added to the harness. At
-their default values the harness is the same logic, and the second run of
-the proof is of the committed files.
+their default values the harness is the same logic. The later runs of the
+proof are of the committed harness.
 
 The runs with the memories as SMT arrays that stopped in step 35 after
 reaching a cover were most likely writing its trace, as the fixed-trace
@@ -396,12 +397,12 @@ proves:
 - The MAC is held stalled until the 8 transmit credits are spent.
 - The first five transfers are fixed.
 - The first 125 cycles are simulated with one fixed set of APB writes, not
-  proved. The bound then reaches 40 steps, 34 cycles after the end of the
+  proved. The bound then reaches 44 steps, 38 cycles after the end of the
   sweep.
 
 The narrowed cover run shows that each special case falls inside the bound
 of the narrowed proof on at least one trace, and the first step in which it
 can occur there. It does not show that every way to reach a case lies
-inside the bound. Each case first occurs in one of the last five steps of
-the bound, so the proof checks at most four cycles after it (one cycle
-after a full discard).
+inside the bound. Each case first occurs between steps 35 and 38, so the
+proof checks between 5 cycles (after a full discard) and 8 cycles (after a
+restart by pushout) beyond it.
