@@ -116,16 +116,16 @@ Verification
 * The conservation proof in CI is bounded at 34 steps, which reaches only
   the first packets that leave the block. The narrowed proof of
   ``make formal-deep`` (``conservation_narrow_deep.sby``, 128 cells) passes
-  40 steps, but only with two flows in two classes, 64- and 9,216-byte
+  44 steps, but only with two flows in two classes, 64- and 9,216-byte
   packets, a descriptor in every cycle, the MAC stalled until the transmit
   credits are spent, and the first five transfers and first 125 cycles
-  fixed. Its cover run reaches a pushout in the slot after a departure from
-  the same class at step 35, inside that bound. A restart by pushout, a
-  departure in the slot after a pushout and a full discard fall inside the
-  bound in simulation (steps 35 to 38), but no formal cover has reached
-  them. Outside the narrowed environment no pushout is covered by a proof.
-  The runs at 16 and 136 cells have never run to their depth, and 136 cells
-  is not a power of two, which the free-descriptor list requires.
+  fixed. Its cover run reaches every pushout case (steps 35 to 38), so each
+  lies inside the bound on at least one trace, with 5 to 8 proved cycles
+  after it. That does not show that every way to reach these cases lies
+  inside the bound. Outside the narrowed environment no pushout is covered
+  by a proof. The runs at 16 and 136 cells have never run to their depth,
+  and 136 cells is not a power of two, which the free-descriptor list
+  requires.
 * The departure unit testbench plays the admission unit, so it never sends
   an invalid descriptor, a threshold pushout or a candidate that waits for
   room.

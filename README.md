@@ -157,7 +157,7 @@ which run the same lines as `make test`.
 | Walker under contention, every class with many flows a bucket or more apart, 300 % load of 64-byte packets, frequent MAC stalls and pushouts, 20,000 packets a seed | target: all 1,000 seeds of the minimum build and all 100 of the default build pass. 1,000 of 1,000 seeds (1001 to 2000) pass at the minimum build and 100 of 100 (1001 to 1100) at the default build | `make walker-seeds` |
 | Calendar search returns the earliest set bucket half in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 steps, and 24 steps with a one-cycle reset | `make formal` |
-| Handle conservation and per-flow order at 128 cells in a narrowed environment (two flows in two classes, 64- and 9,216-byte packets, a descriptor every cycle, MAC stalled until the 8 transmit credits are spent, first five transfers and first 125 cycles fixed) | bounded proof, 40 steps (to cycle 164). Its cover run reaches a pushout in the slot after a departure at step 35. Restart by pushout, departure after pushout and full discard lie inside the bound in simulation only | `make formal-deep` (`conservation_narrow_deep`, `conservation_narrow_cover_deep`) |
+| Handle conservation and per-flow order at 128 cells in a narrowed environment (two flows in two classes, 64- and 9,216-byte packets, a descriptor every cycle, MAC stalled until the 8 transmit credits are spent, first five transfers and first 125 cycles fixed) | bounded proof, 44 steps (to cycle 168). Its cover run reaches a restart by pushout and a pushout in the slot after a departure at step 35, a departure in the slot after a pushout at step 37, and a pushout and a full discard at the discard port at step 38, and none of them earlier | `make formal-deep` (`conservation_narrow_deep`, `conservation_narrow_cover_deep`) |
 | Every class that holds a visible flow has its head in its window (`a_head_present`), smallest size, two flows | bounded proof, 34 steps (60 steps in `make formal-deep`) | `make formal` |
 | Gate-level test: the minimum build's netlist (454,770 cells and 17 RAM black boxes from `make synth BUILD=min`, with the behavioural RAM model `dv/gate/sqm_gate_ram.sv`), started from X in Icarus | passes: every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives, 2,340 cycles | `make gate` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types | every value and access type as the header gives, both builds | `make test` (`register_header`) |
