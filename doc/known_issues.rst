@@ -92,25 +92,24 @@ Verification
   above that bound (2.86, 4 and 10). They run and report the ratio that they
   reach against the requirement's figure.
 * The walker's ability to keep every class head in its window at one removal
-  per slot is shown by tests, two assertions (``a_head_present`` and
-  ``a_walker_idle``) and a bounded proof of ``a_head_present`` at the
-  smallest size with two flows (34 steps in CI, 60 outside it), which cannot
-  reach a full window or walker contention.
-* ``cp_search_missed_insert`` is not reached at the top level. The insert it
-  counts is placed when the walker holds no lister and no found bucket and
-  its search has ended or starts after the insert. The ended search looks
-  unreachable, because ``a_walker_idle`` checks at the end of every slot that
-  an idle walker holds every flow of its class, and such an insert is placed
-  by the branch for a class whose flows are all held. That is an argument,
-  not a proof, so the branch is kept. A search that starts after the insert
-  needs a class whose window holds only the last list that the walker found,
-  a removal of that entry while the search for the flows behind it is still
-  pending, and an insert into the same bucket half in that slot. An insert
-  anywhere else would leave the class without a head and fail
-  ``a_head_present``, so the arm is reached only where the walker falls
-  behind by a whole window. ``walker_starved`` aims at it with dense heads in
-  every class at 300 % load, and neither it nor ``window_insert_behind`` nor
-  ``walker_contention`` reached it. ``cp_search_clear_race`` cannot happen at the top level,
+  per slot is shown by tests, three assertions (``a_head_present``,
+  ``a_walker_idle`` and ``a_walker_frontier``) and a bounded proof of
+  ``a_head_present`` at the smallest size with two flows (34 steps in CI, 60
+  outside it), which cannot reach a full window or walker contention.
+* ``cp_search_missed_insert`` is not reached at the top level. Its arm places
+  an insert when the walker holds no lister and no found bucket and its
+  search has ended or starts after the insert. ``a_walker_frontier`` checks
+  that in this state, unless every other flow of the class is held, the
+  search has not ended and starts right behind the window's tail, which ends
+  its bucket. An insert that misses the window then lies at or after the
+  search start, or joins the tail and is placed by an earlier branch, so the
+  arm cannot be taken while the assertion holds. It holds over the
+  regression at the minimum size. Its need for a held tail means that a
+  removal never empties a window while the search for the flows behind it is
+  still pending, which is a throughput property of the walker and is not
+  proved. The bounded proof of ``a_head_present`` configures two flows, and
+  the walker only runs in a class with more flows than its window holds.
+* ``cp_search_clear_race`` cannot happen at the top level,
   because searches are issued in phase A and clears in phase B. The calendar
   unit test reaches it.
 * The conservation proof in CI is bounded at 34 steps, which reaches only

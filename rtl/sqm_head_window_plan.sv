@@ -510,6 +510,48 @@ module sqm_head_window_plan
   a_walker_idle :
   assert property (p_walker_idle);
 
+  // Check the walker frontier that each insert is placed against
+  // With no lister and no found bucket, and some other flow of the class not held, the walker
+  // must still search, from right behind a held tail that ends its bucket. An insert that
+  // misses the window then lies behind the search start or joins the tail.
+  window_slot_t seen_tail   [2];
+  walk_t        seen_walk   [2];
+  logic         seen_held   [2];
+  position_t    seen_start  [2];
+  logic         seen_missing[2];
+
+  always_comb begin
+    seen_walk[0] = walk_start;
+    seen_walk[1] = walk_0;
+    seen_held[0] = i_insert_valid[1] ? flows_within[1] : flows_within[0];
+    seen_held[1] = grow[0] ? flows_within[1] : flows_within[0];
+    seen_tail[0] = '0;
+    seen_tail[1] = '0;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (window[k].valid) begin
+        seen_tail[0] = window[k];
+      end
+      if (window_0[k].valid) begin
+        seen_tail[1] = window_0[k];
+      end
+    end
+    for (int n = 0; n < 2; n++) begin
+      seen_start[n] = next_position(seen_tail[n].mark.position);
+      seen_missing[n] = i_phase_b && i_insert_valid[n] && !seen_walk[n].lister_valid &&
+          (seen_walk[n].queue_count == '0) && !seen_held[n];
+    end
+  end
+
+  for (genvar n = 0; n < 2; n++) begin : g_frontier
+    property p_walker_frontier;
+      @(posedge i_clk) disable iff (!i_rst_n) seen_missing[n] |->
+        (seen_walk[n].scan != SCAN_END) && seen_tail[n].valid && seen_tail[n].is_last &&
+        (seen_walk[n].scan_start == seen_start[n]);
+    endproperty
+    a_walker_frontier :
+    assert property (p_walker_frontier);
+  end
+
   // Check a found bucket finds room in the queue
   property p_queue_room;
     @(posedge i_clk) disable iff (!i_rst_n)
