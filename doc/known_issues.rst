@@ -96,19 +96,16 @@ Verification
   ``a_walker_idle`` and ``a_walker_frontier``) and a bounded proof of
   ``a_head_present`` at the smallest size with two flows (34 steps in CI, 60
   outside it), which cannot reach a full window or walker contention.
-* ``cp_search_missed_insert`` is not reached at the top level. Its arm places
-  an insert when the walker holds no lister and no found bucket and its
-  search has ended or starts after the insert. ``a_walker_frontier`` checks
-  that in this state, unless every other flow of the class is held, the
-  search has not ended and starts right behind the window's tail, which ends
-  its bucket. An insert that misses the window then lies at or after the
-  search start, or joins the tail and is placed by an earlier branch, so the
-  arm cannot be taken while the assertion holds. It holds over the
-  regression at the minimum size. Its need for a held tail means that a
-  removal never empties a window while the search for the flows behind it is
-  still pending, which is a throughput property of the walker and is not
-  proved. The bounded proof of ``a_head_present`` configures two flows, and
-  the walker only runs in a class with more flows than its window holds.
+* ``a_walker_frontier`` is checked in simulation only. It checks that a
+  walker holding no lister and no found bucket, in a class with another
+  flow that is not held, still searches from right behind the window's
+  tail, and that this tail ends its bucket. Every insert that misses the
+  window is then found by the search or placed behind the tail. Its need
+  for a held tail means that a removal never empties a window while the
+  search for the flows behind it is still pending, which is a throughput
+  property of the walker and is not proved. The bounded proof of
+  ``a_head_present`` configures two flows, and the walker only runs in a
+  class with more flows than its window holds.
 * ``cp_search_clear_race`` cannot happen at the top level,
   because searches are issued in phase A and clears in phase B. The calendar
   unit test reaches it.

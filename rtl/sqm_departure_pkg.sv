@@ -197,7 +197,6 @@ package sqm_departure_pkg;
     flow_id_t    queue_first_1;
     scan_state_e scan;
     position_t   scan_start;
-    logic [1:0]  start_after;
     logic        result_pending;
     mark_t       result;
   } walk_t;
@@ -216,15 +215,13 @@ package sqm_departure_pkg;
     return position;
   endfunction
 
-  // Point the scanner after a position. The new start lies after an insert exactly when the
-  // position does not lie before it, because the successor is the next position in zone order.
+  // Point the scanner after a position
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic walk_t scan_after(input walk_t walk, input mark_t mark);
     walk_t result;
-    result             = walk;
-    result.scan_start  = mark.following;
-    result.start_after = ~mark.below;
-    result.scan        = mark.has_following ? SCAN_PENDING : SCAN_END;
+    result            = walk;
+    result.scan_start = mark.following;
+    result.scan       = mark.has_following ? SCAN_PENDING : SCAN_END;
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

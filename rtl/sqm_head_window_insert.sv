@@ -185,29 +185,22 @@ module sqm_head_window_insert
           previous = walk.queue_1;
         end
       end
-      if (!decided) begin
-        if (first_item) begin
-          // A search that already ended, or starts after the insert, missed it
-          if ((walk.scan == SCAN_END) || walk.start_after[INDEX]) begin
-            immediate = 1'b1;
-          end
-        end else if (previous.below[INDEX] && (walk.scan == SCAN_END)) begin
-          if ((walk.queue_count != 2'd2) && !entry.late) begin
-            // Queue the insert as the next list, because the ended search found none before it
-            walk = queue_found(walk, walk.queue_count[0], entry.mark, entry.flow);
-          end else begin
-            void'(last_known(
-                occupied,
-                last_slot.mark,
-                walk.lister_valid,
-                walk.lister,
-                walk.queue_count,
-                walk.queue_0,
-                walk.queue_1,
-                mark
-            ));
-            walk = scan_after(walk, mark);
-          end
+      if (!decided && !first_item && previous.below[INDEX] && (walk.scan == SCAN_END)) begin
+        if ((walk.queue_count != 2'd2) && !entry.late) begin
+          // Queue the insert as the next list, because the ended search found none before it
+          walk = queue_found(walk, walk.queue_count[0], entry.mark, entry.flow);
+        end else begin
+          void'(last_known(
+              occupied,
+              last_slot.mark,
+              walk.lister_valid,
+              walk.lister,
+              walk.queue_count,
+              walk.queue_0,
+              walk.queue_1,
+              mark
+          ));
+          walk = scan_after(walk, mark);
         end
       end
     end

@@ -270,10 +270,6 @@ module sqm_head_window_plan
     walk.scan_start     = state_r.scan_start;
     walk.result_pending = state_r.result_pending;
     walk.result         = mark_of(state_r.result_position);
-    for (int n = 0; n < 2; n++) begin
-      walk.start_after[n] = rel(state_r.scan_start, i_zone_after) >
-          rel(i_insert[n].position, i_zone_after);
-    end
     if (restart) begin
       walk.lister_valid   = 1'b0;
       walk.queue_count    = '0;

@@ -162,10 +162,10 @@ because they are built far more often than they run.
 | `lone_flow_pushout` | One flow of 64-byte packets fills the buffer above the mark, then the MAC takes 148.8 Mpps with stalls of 1 to 8 cycles, so that pushouts fall between departures of the flow. It prints removals per slot and how many pushouts fell between two departures in consecutive slots. |
 | `halves_drain` | Class 0 at buckets of 256 bytes holds more flows in bucket 0 than the head window's 8 entries, and behind them flows in both halves of bucket 1, each upper-half flow inserted before its lower-half partner. Every flow sends four packets, so restamps spread over later buckets and halves. The MAC then drains the class, and the first packets of the lower half must all leave before any of the upper half. |
 | `halves_one_empty` | In 24 rounds, 0 to 12 flows in bucket 0, then 1 to 3 flows in the lower half and one flow in the upper half of bucket 1. The lower half empties by departures, or in the later rounds by restamps out of the bucket, and the upper-half flow must still leave. |
-| `window_insert_behind` | 24 to 39 flows of class 0 with inverse weights from 1/4 to 16, on-off arrivals at 110 % load and short MAC stalls, so that new heads and restamps land behind the head window's last entry while the walker searches beyond it. It aims at `cp_search_missed_insert`, which a coverage run at the minimum size did not reach. |
+| `window_insert_behind` | 24 to 39 flows of class 0 with inverse weights from 1/4 to 16, on-off arrivals at 110 % load and short MAC stalls, so that new heads and restamps land behind the head window's last entry while the walker searches beyond it. `a_walker_frontier` checks the walker state against which each such insert is placed. |
 | `bucket_clear_search` | 32 to 63 flows of class 0, one packet at a time each in a bucket of its own, at 90 % load with the MAC always ready, so that removals clear buckets while the walker searches. It aims at `cp_search_clear_race`, which a coverage run at the minimum size did not reach. |
 | `walker_contention` | Every class holds 16 to 47 flows (the last class 4 to 19) of 64-byte packets, each packet one to six buckets after the one before, and the last class also holds one to four flows of which many packets fit in one bucket half. The last class has a delay bound of 0 and the others one random bound below 64. The load is 300 % and the MAC, unpaced, stalls for up to 20 cycles on 100 draws per 1000 cycles, so the buffer fills and pushouts start while the classes compete for the walker's one fetch and one search per slot. Seed 221 at the minimum size places a stamp before a late restamp that the walker lists next (`cp_stamp_before_late_lister`). |
-| `walker_starved` | Every class holds 12 to 31 spread flows of 64-byte packets, each packet 1 to S buckets after the one before, where S is drawn from 4 to 31 and capped by the largest inverse weight that passes the check (7 buckets at 1,024 buckets per zone), and one or two dense flows whose packets stay in one bucket half. Each class draws its delay bound from 0, below 64, 64 to 319 or 1,024 to 5,119 cycles. The load is 300 % and the MAC, unpaced, stalls for up to 20 cycles on 100 draws per 1000 cycles (400 in the line of the default build, whose larger buffer fills only then), so pushouts fill the slots that the MAC leaves and the classes take turns at the walker's one search per slot while dense heads restamp into their own half. `+spread=N`, `+dense=N`, `+step_max=N` and `+shift=N` override the draws. It aims at `cp_search_missed_insert`, which needs a class whose window has shrunk to one entry, the last list that the walker found, while its search for the flows behind it is still pending. The coverage run of its two lines did not reach it, although the arm beside it, in which the walker holds no lister and no found bucket and its search starts at or before the insert, was taken 118 times (see `dv/coverage/known_shortfalls.txt`). |
+| `walker_starved` | Every class holds 12 to 31 spread flows of 64-byte packets, each packet 1 to S buckets after the one before, where S is drawn from 4 to 31 and capped by the largest inverse weight that passes the check (7 buckets at 1,024 buckets per zone), and one or two dense flows whose packets stay in one bucket half. Each class draws its delay bound from 0, below 64, 64 to 319 or 1,024 to 5,119 cycles. The load is 300 % and the MAC, unpaced, stalls for up to 20 cycles on 100 draws per 1000 cycles (400 in the line of the default build, whose larger buffer fills only then), so pushouts fill the slots that the MAC leaves and the classes take turns at the walker's one search per slot while dense heads restamp into their own half. `+spread=N`, `+dense=N`, `+step_max=N` and `+shift=N` override the draws. It aims at a class whose window shrinks while its search for the flows behind it is still pending, which `a_walker_frontier` and `a_head_present` would report. |
 | `own_tail_refill` | One flow alone in class 0 at buckets of 64 bytes, 600 packets of 64 to 127 bytes spaced two to five cycles apart with the MAC always ready, so that a packet is often admitted in the slot that sends the one before. That departure empties the flow and its class, and the new stamp lands in the list that the flow has just left, whose bucket last still names the flow. The test fails if this never happens. |
 | `flow_table_load` | 64-byte packets at 400 % load fill the buffer behind a held MAC, which then runs at line rate. Every 1,000 cycles a flow-table read or write is made, and the writes alternate enabled flows between their weight and half of it. Every access must complete within the bound of section Handshakes, and the test prints the waits and the enqueue rate, which must stay at one per slot. |
 | `flow_table_first_cycle` | A flow-table write and then a read with their access phase in the first cycle after the sweep, each with an enqueue transfer in that cycle. Then a reset is released so that a `CTRL` write has its access phase in cycle 0, with a descriptor offered from cycle 1 that must transfer in cycle `INIT_CYCLES` and a flow-table read that must complete in cycle `INIT_CYCLES + 3`. |

@@ -51,7 +51,6 @@ second form.
 | `cp_queue_ahead` | an insert before the found buckets is queued ahead of them | rtl/sqm_head_window_insert.sv `end else if (previous.below[INDEX] && !entry.late) begin` |
 | `cp_queue_after_search` | an insert behind the found buckets of an ended search is queued behind them | rtl/sqm_head_window_insert.sv `if ((walk.queue_count != 2'd2) && !entry.late) begin` |
 | `cp_stamp_before_late_lister` | a stamp goes before the late restamp that the walker lists next | rtl/sqm_head_window_insert.sv `end else if ((INDEX == 0) && walk.lister_late && walk.lister.same[INDEX]) begin` |
-| `cp_search_missed_insert` | an insert lands behind the window where the search has already passed | rtl/sqm_head_window_insert.sv `if ((walk.scan == SCAN_END)` |
 | `cp_window_overflow` | an insert into a full window pushes its last entry out | rtl/sqm_head_window_insert.sv `if (overflow) begin` |
 | `cp_weight_change_held` | a weight write reaches a flow held in a head window | cover property |
 | `cp_product_refresh` | a weight write reaches a held flow whose next packet already has its finish time, which the refresh replaces | cover property |
