@@ -105,7 +105,11 @@ Verification
   search for the flows behind it is still pending, which is a throughput
   property of the walker and is not proved. The bounded proof of
   ``a_head_present`` configures two flows, and the walker only runs in a
-  class with more flows than its window holds.
+  class with more flows than its window holds. The head window arm that
+  placed an insert missed by the search was removed on this argument, and
+  no test had ever taken it. A state that broke the assertion, if one
+  exists, would leave that insert out of the window, and its class could
+  then lose its head, which ``a_head_present`` reports.
 * ``cp_search_clear_race`` cannot happen at the top level,
   because searches are issued in phase A and clears in phase B. The calendar
   unit test reaches it.
