@@ -104,6 +104,7 @@ corners after routing, and the RTL column gives the commit that was laid out.
 | `sqm_pushout` | defaults | 3,705 | 484.8 | 0 | 345.1 ps | 5.1 ps | pass | `ca0ff3f` |
 | `sqm_edd` | defaults | 6,386 | 763.2 | 0 | 516.2 ps | 14.5 ps | pass | `1824725` |
 | `sqm_admission` | defaults | 13,676 | 1,825.8 | not finished | -61.5 ps | 11.8 ps | fail | `1824725` |
+| `sqm_head_window` | `DEPTH=4` | 28,034 | 4,298 after clock tree synthesis | not routed | -905.7 ps after clock tree synthesis | 0.03 ps | not run, the flow was stopped | `866244d` |
 
 `sqm_pushout` and `sqm_edd` pass. The `sqm_admission` row gives the slacks
 after global routing, because detailed routing did not finish in either of its
@@ -115,11 +116,23 @@ from the input `i_threshold` through the threshold compare to the output
 the two port delays. That path missed by 49 ps to 76 ps at every stage from
 placement on, so routing alone will not close it.
 
-`sqm_calendar` and `sqm_head_window` have not been laid out. A run of
-`sqm_calendar` at the size above was stopped during detailed routing. After
-global routing it had 22,460 cells, 2,931.9 um2, +432.4 ps of setup slack (from
-`i_search_start_zone` to `u_search/locate_group_r`, WC) and +23.2 ps of hold
-slack (from `i_search_start_bucket` to `u_search/locate_group_r`, BC).
+`sqm_head_window` at `DEPTH=4` misses setup. After clock tree synthesis
+(28,034 cells after synthesis, 4,298 um2 at 58 % utilization) its worst path
+runs from the input `i_fetch` to the output `o_head_valid_next` without a
+register, at -905.7 ps, and the timing repair of global routing left it at
+-943 ps to -965 ps. The flag is formed from the window's next state, and
+sits between two port delays of 40 % of the period each, so routing cannot
+close it. The run was stopped during that repair. Its register paths had
++679.4 ps of setup slack and its worst hold slack was +0.03 ps after clock
+tree synthesis. This was the first run of the unit. A second one needs a
+register on `o_head_valid_next`, a change of the slot loop whose timing is
+listed in `doc/known_issues.rst`.
+
+A first run of `sqm_calendar` at the size above was stopped during detailed
+routing. After global routing it had 22,460 cells, 2,931.9 um2, +432.4 ps of
+setup slack (from `i_search_start_zone` to `u_search/locate_group_r`, WC) and
++23.2 ps of hold slack (from `i_search_start_bucket` to
+`u_search/locate_group_r`, BC).
 
 The `sqm_edd` layout took 53 minutes with `PNR_CORES=2` on a loaded machine,
 39 minutes of it in detailed routing, and the router peaked at 2.5 GB. The
