@@ -46,12 +46,7 @@ elif [ "${SEPARATE_MODULES:-0}" = 1 ]; then
 else
   build_flags+=(-MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2")
 fi
-if command -v ccache >/dev/null; then
-  export OBJCACHE=ccache
-  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
-  export CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=1
-  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-fi
+source "$root/scripts/ccache_env.sh"
 
 config_params() {
   case "$1" in

@@ -14,12 +14,7 @@ mkdir -p "$build"
 # Compile through ccache where it is installed, with sources named relative to
 # the root so that ccache can reuse the C++ of one copy of the tree in another
 cd "$root" || exit 1
-if command -v ccache >/dev/null; then
-  export OBJCACHE=ccache
-  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
-  export CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=1
-  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-fi
+source "$root/scripts/ccache_env.sh"
 
 # Build the harness with its random stimulus
 echo "build: conservation harness, 16 flows, 16 cells, 1 delay class, 64 buckets per zone"

@@ -22,12 +22,7 @@ done
 
 # Compile through ccache where it is installed
 cd "$root" || exit 1
-if command -v ccache >/dev/null; then
-  export OBJCACHE=ccache
-  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
-  export CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=1
-  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-fi
+source "$root/scripts/ccache_env.sh"
 
 # Build each configuration once
 mkdir -p "$build"
