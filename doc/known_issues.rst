@@ -157,8 +157,13 @@ Sign-off
   ``i_threshold`` through the threshold compare to the output
   ``o_discard_due`` without a register, so it has only 20 % of the period
   between the port delays and misses at every stage from placement on.
-  ``sqm_calendar`` (``NUM_CLASSES=2 BUCKETS_PER_ZONE=256``) and
-  ``sqm_head_window`` (``DEPTH=4``) have no finished layout. The calendar
-  reached global routing with +432.4 ps of setup and +23.2 ps of hold slack,
-  from ``i_search_start_zone`` and ``i_search_start_bucket`` to the locate
-  stage of its search. The head window was not started.
+  ``sqm_calendar`` (``NUM_CLASSES=2 BUCKETS_PER_ZONE=256``) has no finished
+  layout after two runs. Both reached global routing with +432.4 ps of setup
+  and +23.2 ps of hold slack, and both were stopped in detailed routing, the
+  second with 1,375 violations left after three router iterations (1 hour
+  55 minutes). ``sqm_head_window`` (``DEPTH=4``) misses setup by 905.7 ps
+  after clock tree synthesis on the path from the input ``i_fetch`` to the
+  output ``o_head_valid_next`` without a register, and was stopped in the
+  timing repair of global routing. That path is part of the slot-loop
+  timing above, and only a register on the flag can close it, so no second
+  run was made.

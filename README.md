@@ -206,8 +206,12 @@ routed, no DRC violation and no negative setup or hold slack over the WC and
 BC corners (+345.1 and +5.1 ps, +516.2 and +14.5 ps). `make pnr
 UNIT=sqm_admission` misses setup by 61.5 ps after global routing on the path
 from `i_threshold` to `o_discard_due`, which has no register, and its
-detailed routing has not finished. `sqm_calendar` and `sqm_head_window` have
-no finished layout at their reduced sizes (see `pnr/README.md`).
+detailed routing has not finished. `sqm_calendar` at its reduced size passed
+global routing with +432.4 ps of setup slack, but detailed routing did not
+finish in two runs (1,375 violations left after three router iterations).
+`make pnr UNIT=sqm_head_window PNR_PARAMS="DEPTH=4"` misses setup by 905.7 ps
+after clock tree synthesis, from `i_fetch` to `o_head_valid_next` without a
+register (see `pnr/README.md`).
 
 ### Loss accuracy
 

@@ -104,6 +104,7 @@ corners after routing, and the RTL column gives the commit that was laid out.
 | `sqm_pushout` | defaults | 3,705 | 484.8 | 0 | 345.1 ps | 5.1 ps | pass | `ca0ff3f` |
 | `sqm_edd` | defaults | 6,386 | 763.2 | 0 | 516.2 ps | 14.5 ps | pass | `1824725` |
 | `sqm_admission` | defaults | 13,676 | 1,825.8 | not finished | -61.5 ps | 11.8 ps | fail | `1824725` |
+| `sqm_calendar` | `NUM_CLASSES=2 BUCKETS_PER_ZONE=256` | 22,460 | 2,931.9 | 1,375 after three iterations, not finished | 432.4 ps after global routing | 23.2 ps after global routing | not run, the flow was stopped | `866244d` |
 | `sqm_head_window` | `DEPTH=4` | 28,034 | 4,298 after clock tree synthesis | not routed | -905.7 ps after clock tree synthesis | 0.03 ps | not run, the flow was stopped | `866244d` |
 
 `sqm_pushout` and `sqm_edd` pass. The `sqm_admission` row gives the slacks
@@ -128,11 +129,15 @@ tree synthesis. This was the first run of the unit. A second one needs a
 register on `o_head_valid_next`, a change of the slot loop whose timing is
 listed in `doc/known_issues.rst`.
 
-A first run of `sqm_calendar` at the size above was stopped during detailed
-routing. After global routing it had 22,460 cells, 2,931.9 um2, +432.4 ps of
-setup slack (from `i_search_start_zone` to `u_search/locate_group_r`, WC) and
-+23.2 ps of hold slack (from `i_search_start_bucket` to
-`u_search/locate_group_r`, BC).
+`sqm_calendar` at the size above has no finished layout after two runs.
+Both reached global routing with 22,460 cells, 2,931.9 um2, +432.4 ps of
+setup slack (from `i_search_start_zone` to `u_search/locate_group_r`, WC)
+and +23.2 ps of hold slack (from `i_search_start_bucket` to
+`u_search/locate_group_r`, BC). Both were stopped in detailed routing. The
+second run (RTL of `866244d`, `PNR_CORES=3`) left 6,635, 1,503 and 1,375
+violations after the router's first three iterations, which took 1 hour 55
+minutes at a peak of 7.1 GB, and it was stopped in the fourth.
+`check_pnr.py` was not run on either.
 
 The `sqm_edd` layout took 53 minutes with `PNR_CORES=2` on a loaded machine,
 39 minutes of it in detailed routing, and the router peaked at 2.5 GB. The
