@@ -129,23 +129,19 @@ Verification
 * The departure unit testbench plays the admission unit, so it never sends
   an invalid descriptor, a threshold pushout or a candidate that waits for
   room.
-* ``make long`` (the 30 seeds of ``dv/tests/cases/long.txt`` and the lines
-  of ``dv/tests/cases/params.txt``) was not run on the RTL of this release.
-  A run was started and stopped while the default build was still being
-  compiled, because its runs of up to 30,000,000 cycles at the default size
-  need several hours on the cores that were free. The README gives the
-  figures of the RTL that it last ran on.
-* ``.ci/run`` takes 40 minutes on the eight cores of this machine but used
-  297 minutes of CPU time before the unit tests compiled through ccache. The
-  cache saves ``make mutants`` about 26 to 30 minutes of CPU time (see the
-  README), so a machine with two cores would still need about 134 to 136
-  minutes, beyond the 120 minutes that CI allows. The two-core time was not
-  measured. The release before used 156 minutes of CPU time and took
-  84 minutes on two cores. In the eight-core run, ``make elab`` (one Yosys
-  process) took 28 minutes and the departure and calendar unit tests 28 and
-  21 minutes. On two cores the CPU time of the unit tests, one regression
-  build, ``make lint``, ``make elab`` and ``make formal`` was measured (see
-  the README), and that of the other targets was not.
+* ``make long`` ran on the RTL of ``866244d``, before the missed-insert
+  arm of the head windows was removed, and not on the RTL of this release.
+  On that RTL 15 of the 20 acceptance seeds, 9 of the 10 further seeds and
+  all 16 parameter-end lines pass, and the other six seeds had not finished
+  (see the README).
+* ``.ci/run`` needs more than the 120 minutes of CI on a machine with two
+  cores. A run limited to two cores was stopped after 85 minutes, with
+  ``make lint``, ``make elab`` and ``make mutants`` passed, ``make formal``
+  in its last proof and the regression of ``make test`` still in its three
+  coverage builds (see the README). The unit tests now compile through
+  ccache and the unit mutant rows build one configuration each, but most of
+  the work is in the coverage builds and runs of the regression, the
+  top-level mutants and the proofs, and none of it was moved out of CI.
 
 Sign-off
 --------

@@ -93,54 +93,40 @@ and `make coverage` after `make test`. Each log is kept in `build/ci/`, and
 the last line is the test summary. No run has been moved out of CI.
 
 The unit tests compile through ccache, as the regression does, with their
-sources named relative to the root. A mutant copy of the tree then
-recompiles only the C++ that its change touches, and a baseline of
-`make mutants` that starts after `make test` has built the same unit finds
-every object in the cache. The unit builds keep Verilator's `-Os`, because
-`-O0` and `-O1` slowed the runs as much as they sped up the builds
-(`dv/unit/departure/run.sh` used 601 s of CPU time at `-O0`, 526 s at `-O1`
-and 518 s at `-Os`, and the calendar runs took about 60 s at `-O0` instead
-of 7 s).
+sources named relative to the root, so a mutant copy of the tree recompiles
+only the C++ that its change touches. The mutant rows of the calendar and
+departure units build one configuration each. The unit builds keep
+Verilator's `-Os`, because `-O0` and `-O1` slowed the runs as much as they
+sped up the builds (`dv/unit/departure/run.sh` used 601 s of CPU time at
+`-O0`, 526 s at `-O1` and 518 s at `-Os`, measured on two cores).
 
-The table gives the CPU time (user plus system) of the parts measured on two
-cores (`taskset -c 0,1` with `JOBS=2`). The other cores of the machine were
-busy, so the wall times are longer than on an idle machine. Each unit test
-ran once without ccache and once with it, one after the other from an empty
-cache in the order of the table, and the copies of the tree then used the
-cache that those runs filled.
+On this release `.ci/run` passed every target on a clean clone with an
+empty `HOME` in 57 minutes (3,421 s), with 221 minutes of user and 9 of
+system CPU time. It started on six cores (`taskset -c 2-7`) and was
+given all eight after 35 minutes, while a run of `make long` went on at the
+lowest priority, so the time is longer than on an idle machine. The
+release before took 40 minutes on eight idle cores and used 297 minutes of
+CPU time.
 
-| Command | CPU time without ccache | CPU time with ccache | Wall time with ccache |
-|---|---|---|---|
-| `dv/unit/departure/run.sh` | 518 s | 573 s | 555 s |
-| `dv/unit/calendar/run.sh` | 352 s | 275 s | 229 s |
-| `formal/conservation/run_sim.sh` | 99 s | 74 s | 48 s |
-| `make -C dv/unit/loss_calib test` | 178 s | 165 s | 138 s |
-| `dv/unit/calendar/run.sh` in an unmodified copy | | 43 s | 47 s |
-| `dv/unit/calendar/run.sh` in a copy with mutant m006 | | 152 s | 131 s |
-| `dv/unit/departure/run.sh` in a copy with mutant m005 | | 486 s | 420 s |
-| `make -C dv/unit/loss_calib test` in a copy with mutant m032 | | 32 s | 30 s |
-| `COVERAGE=1 dv/run_regress.sh` on the line `min one_class 5 +packets=10000`, nearly all of it the build | | 646 s | 654 s |
-| `make lint` | | 28 s | 28 s |
-| `make formal`, over half of it in `formal/calendar/calendar.sby` | | 1,227 s | 1,211 s |
-| `make elab` (5.1 GB peak) | | 362 s | 444 s |
-
-On this release `.ci/run` took 40 minutes (2,403 s) on a clean clone with an
-empty `HOME` on all eight cores of this machine, with every target passing,
-and used 297 minutes of CPU time (285 user and 12 system). That run was made
-before the unit tests compiled through ccache. From the figures above, the
-three unit tests in `make mutants` (baselines and ten mutants) drop from
-3,690 s of CPU time to 2,150 s, or 1,920 s when the calendar baseline finds
-the objects of `make test`, counting each mutant like the one measured. A run of `.ci/run` limited to two cores was not
-made. From the CPU time less this saving it would take about 134 to 136
-minutes, still beyond the 120 minutes that CI allows (see
-`doc/known_issues.rst`).
+A run limited to two cores (`taskset -c 0,1`, same commit of the RTL, other
+runs on the other six cores) was stopped after 85 minutes. By then
+`make lint` (177 s), `make elab` (4,332 s) and `make mutants` (4,799 s) had
+passed, `make formal` was in its last proof, and the regression of
+`make test` had not finished its three coverage builds, so it had all its
+137 runs still to go. A machine with two cores therefore needs more than
+the 120 minutes that CI allows (see `doc/known_issues.rst`).
 
 ## Measured results
 
 Each figure names the make target that measured it. All were run on this
-machine. Unless a row says otherwise, a figure was measured on the RTL of this
-repository, with `dv/run_regress.sh` on builds without coverage counters,
-which run the same lines as `make test`.
+machine, with `dv/run_regress.sh` on builds without coverage counters, which
+run the same lines as `make test`, unless a row says otherwise. The figures of
+`make test`, `make coverage` and `make mutants` were measured on the RTL of
+this repository. The others were measured on the RTL of `866244d`, which
+differs from it only in the insert logic of the head windows. That RTL had an
+arm for an insert missed by the walker's search, which no test took, and this
+one has the assertion `a_walker_frontier` in its place (see
+`doc/known_issues.rst`).
 
 | Result | Figure | Target |
 |---|---|---|
@@ -161,15 +147,16 @@ which run the same lines as `make test`.
 | Every class that holds a visible flow has its head in its window (`a_head_present`), smallest size, two flows | bounded proof, 34 steps (60 steps in `make formal-deep`) | `make formal` |
 | Gate-level test: the minimum build's netlist (454,770 cells and 17 RAM black boxes from `make synth BUILD=min`, with the behavioural RAM model `dv/gate/sqm_gate_ram.sv`), started from X in Icarus | passes: every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives, 2,340 cycles | `make gate` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types | every value and access type as the header gives, both builds | `make test` (`register_header`) |
-| Line and branch coverage, cover points, mutants | 99.6 % of lines (531 of 533), 99.4 % of branches (776 of 781), 39 of 41 cover points (`cp_search_missed_insert` and `cp_search_clear_race` missed, see `doc/known_issues.rst`). 28 of 30 mutants killed and 2 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
-| Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds | not run on this RTL. The 20 acceptance seeds passed on the RTL before the calendar rebuild | `make long` |
+| Line and branch coverage, cover points, mutants | 99.6 % of lines (529 of 531), 99.5 % of branches (773 of 777), 39 of 40 cover points (`cp_search_clear_race` missed, see `doc/known_issues.rst`). 28 of 30 mutants killed and 2 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
+| Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds without resets, and the mixed parameter ends of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds | on the RTL of `866244d`: 15 of the 20 acceptance seeds pass (101 to 110 and 121 to 125), 9 of the 10 further seeds pass (all but `overload 119`), and 16 of 16 parameter-end lines pass, 0 mismatches. Seeds 126 to 130 and `overload 119` had not finished when this was written. The lines ran with `dv/run_regress.sh` in three parts, at 1,344 s to 3,999 s a seed on a loaded machine | `make long` |
 
 ### Timing
 
-`make synth` of the default build finishes synthesis in about 34 minutes
-with a peak of 1.5 GB, and its timing step in about 7 minutes with a peak of
-6.5 GB. The table below is from that run on this RTL (WC corner, 2,604 ps,
-slacks in picoseconds).
+`make synth` of the default build finishes synthesis in about 34 minutes with
+a peak of 1.5 GB, and its timing step in about 7 minutes with a peak of 6.5
+GB. The table below is from that run on the RTL of `1824725`, which differs
+from the RTL of this repository only in the insert logic of the head windows
+(WC corner, 2,604 ps, slacks in picoseconds).
 
 | Unit | Cells | Into registers | Register to register | Into outputs |
 |---|---|---|---|---|
