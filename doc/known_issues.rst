@@ -134,14 +134,16 @@ Verification
   On that RTL 15 of the 20 acceptance seeds, 9 of the 10 further seeds and
   all 16 parameter-end lines pass, and the other six seeds had not finished
   (see the README).
-* ``.ci/run`` needs more than the 120 minutes of CI on a machine with two
-  cores. A run limited to two cores was stopped after 85 minutes, with
-  ``make lint``, ``make elab`` and ``make mutants`` passed, ``make formal``
-  in its last proof and the regression of ``make test`` still in its three
-  coverage builds (see the README). The unit tests now compile through
-  ccache and the unit mutant rows build one configuration each, but most of
-  the work is in the coverage builds and runs of the regression, the
-  top-level mutants and the proofs, and none of it was moved out of CI.
+* ``.ci/run`` is not well under the 120 minutes of CI on a machine with
+  two cores. The six-core run of this release used 230 minutes of CPU time,
+  so two cores need at least 115 minutes. A run limited to two cores was
+  stopped after 85 minutes, with ``make lint``, ``make elab`` and
+  ``make mutants`` passed, ``make formal`` in its last proof and the
+  regression of ``make test`` still in its three coverage builds (see the
+  README). The unit tests now compile through ccache and the unit mutant
+  rows build one configuration each. Most of the remaining work is in the
+  coverage builds and runs of the regression, the top-level mutants and
+  the proofs, and none of it was moved out of CI.
 
 Sign-off
 --------

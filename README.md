@@ -102,19 +102,21 @@ sped up the builds (`dv/unit/departure/run.sh` used 601 s of CPU time at
 
 On this release `.ci/run` passed every target on a clean clone with an
 empty `HOME` in 57 minutes (3,421 s), with 221 minutes of user and 9 of
-system CPU time. It started on six cores (`taskset -c 2-7`) and was
-given all eight after 35 minutes, while a run of `make long` went on at the
-lowest priority, so the time is longer than on an idle machine. The
-release before took 40 minutes on eight idle cores and used 297 minutes of
-CPU time.
+system CPU time. It started on six cores (`taskset -c 2-7`) and was given
+all eight after 35 minutes. Runs of `make long` shared the machine, at an
+equal share for the first 47 minutes and at the lowest priority after that,
+so the time is longer than on an idle machine. The release before took 40
+minutes on eight idle cores and used 297 minutes of CPU time.
 
-A run limited to two cores (`taskset -c 0,1`, same commit of the RTL, other
+A run limited to two cores (`taskset -c 0,1`, the same RTL and tests, other
 runs on the other six cores) was stopped after 85 minutes. By then
 `make lint` (177 s), `make elab` (4,332 s) and `make mutants` (4,799 s) had
 passed, `make formal` was in its last proof, and the regression of
-`make test` had not finished its three coverage builds, so it had all its
-137 runs still to go. A machine with two cores therefore needs more than
-the 120 minutes that CI allows (see `doc/known_issues.rst`).
+`make test` had not finished its three coverage builds, so all of its 140
+runs were still to go. The six-core run used 230 minutes of CPU time, so two
+cores need at least 115 minutes even when both stay busy throughout. A
+two-core run is therefore not well under the 120 minutes that CI allows
+(see `doc/known_issues.rst`), and no two-core run has finished.
 
 ## Measured results
 
