@@ -131,9 +131,8 @@ Verification
   room.
 * ``make long`` ran on the RTL of ``866244d``, before the missed-insert
   arm of the head windows was removed, and not on the RTL of this release.
-  On that RTL 15 of the 20 acceptance seeds, 9 of the 10 further seeds and
-  all 16 parameter-end lines pass, and the other six seeds had not finished
-  (see the README).
+  On that RTL all 30 seeds and all 16 parameter-end lines pass (see the
+  README). The same lines have not run on the RTL of this release.
 * ``.ci/run`` is not well under the 120 minutes of CI on a machine with
   two cores. The six-core run of this release used 230 minutes of CPU time,
   so two cores need at least 115 minutes. A run limited to two cores was

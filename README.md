@@ -150,7 +150,7 @@ one has the assertion `a_walker_frontier` in its place (see
 | Gate-level test: the minimum build's netlist (454,770 cells and 17 RAM black boxes from `make synth BUILD=min`, with the behavioural RAM model `dv/gate/sqm_gate_ram.sv`), started from X in Icarus | passes: every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives, 2,340 cycles | `make gate` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types | every value and access type as the header gives, both builds | `make test` (`register_header`) |
 | Line and branch coverage, cover points, mutants | 99.6 % of lines (529 of 531), 99.5 % of branches (773 of 777), 39 of 40 cover points (`cp_search_clear_race` missed, see `doc/known_issues.rst`). 28 of 30 mutants killed and 2 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
-| Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds without resets, and the mixed parameter ends of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds | on the RTL of `866244d`: 15 of the 20 acceptance seeds pass (101 to 110 and 121 to 125), 9 of the 10 further seeds pass (all but `overload 119`), and 16 of 16 parameter-end lines pass, 0 mismatches. Seeds 126 to 130 and `overload 119` had not finished when this was written. The lines ran with `dv/run_regress.sh` in three parts, at 1,344 s to 3,999 s a seed on a loaded machine | `make long` |
+| Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds without resets, and the mixed parameter ends of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds | on the RTL of `866244d`: all 20 acceptance seeds, all 10 further seeds and all 16 parameter-end lines pass, 0 mismatches. The lines ran with `dv/run_regress.sh` in three parts, at 1,026 s to 4,113 s a seed on a loaded machine. They have not run on the RTL of this repository | `make long` |
 
 ### Timing
 
