@@ -513,7 +513,6 @@ module sqm_head_window_plan
   window_slot_t seen_tail   [2];
   walk_t        seen_walk   [2];
   logic         seen_held   [2];
-  position_t    seen_start  [2];
   logic         seen_missing[2];
 
   always_comb begin
@@ -532,7 +531,6 @@ module sqm_head_window_plan
       end
     end
     for (int n = 0; n < 2; n++) begin
-      seen_start[n] = next_position(seen_tail[n].mark.position);
       seen_missing[n] = i_phase_b && i_insert_valid[n] && !seen_walk[n].lister_valid &&
           (seen_walk[n].queue_count == '0) && !seen_held[n];
     end
@@ -542,7 +540,7 @@ module sqm_head_window_plan
     property p_walker_frontier;
       @(posedge i_clk) disable iff (!i_rst_n) seen_missing[n] |->
         (seen_walk[n].scan != SCAN_END) && seen_tail[n].valid && seen_tail[n].is_last &&
-        (seen_walk[n].scan_start == seen_start[n]);
+        (seen_walk[n].scan_start == seen_tail[n].mark.following);
     endproperty
     a_walker_frontier :
     assert property (p_walker_frontier);
