@@ -19,15 +19,6 @@ SOURCES = rtl/sqm_pkg.sv \
 VERILATOR_FLAGS = --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
                   --top-module tb_loss_calib
 
-# Compile through ccache where it is installed
-ifneq ($(shell command -v ccache),)
-export OBJCACHE := ccache
-export CCACHE_DIR ?= $(ROOT)/build/ccache
-export CCACHE_BASEDIR := $(ROOT)
-export CCACHE_NOHASHDIR := 1
-export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
-endif
-
 .PHONY: test build
 test: build
 	@passed=0; failed=0; \
@@ -47,5 +38,5 @@ build: $(foreach n,$(DELAY_CLASSES),$(BUILD_DIR)/dc$(n)/tb_loss_calib)
 $(BUILD_DIR)/dc%/tb_loss_calib: $(addprefix $(ROOT)/,$(SOURCES))
 	@echo "loss_calib: building with $* delay classes"
 	@mkdir -p $(@D)
-	cd $(ROOT) && verilator $(VERILATOR_FLAGS) -GNUM_DELAY_CLASSES=$* -Mdir $(@D)/obj -o ../tb_loss_calib \
+	cd $(ROOT) && root=$(ROOT) && . scripts/ccache_env.sh && verilator $(VERILATOR_FLAGS) -GNUM_DELAY_CLASSES=$* -Mdir $(@D)/obj -o ../tb_loss_calib \
 	  $(SOURCES) > $(@D)/build.log 2>&1 || (tail -20 $(@D)/build.log; exit 1)
