@@ -33,17 +33,19 @@ Design
   visible. The removal of a visible flow then flips the current zone, and the
   waiting flow falls behind every stamp of the next zone, which breaks the
   fairness bound (design review R30). A model that holds the class in that
-  case gave a different order in 19 of 68 ``min`` lines of the regression,
+  case gave a different order in 19 of 68 ``min`` lines that were tried,
   so the case arises in ordinary traffic. The fix needs the zone of a new
-  stamp one slot earlier than the RTL forms it. ``zone_hold`` builds the
-  case and fails the fairness check, and both of its lines are listed in
-  ``dv/tests/cases/known_failures.txt``.
+  stamp one slot earlier than the RTL forms it. ``zone_hold`` of
+  ``make test`` builds the case and fails the fairness check, and both of
+  its lines are listed in ``dv/tests/cases/known_failures.txt``. Elsewhere
+  the bound holds, with the worst pair at 0.87 of it in ``fairness``.
 * The EDD key of a class is the oldest due time of its buffered admissions,
   not the due time of its head packet, so the head of one class can leave
   after the head of another class that is due earlier (design review R32).
   The requirements ask for the earliest class head. The key was changed
   because the key taken from the head packet steered the pushouts of a class
-  onto flows with short queues (R31).
+  onto flows with short queues (R31). The model's test ``class_due_order``
+  checks the order that the key gives.
 * Each flow's share of its class's discards is within 5 % of its rate share
   only on average. In ``make loss`` the worst flow of a point misses by 5.1 %
   to 18.3 % at 34 of the 42 points and meets it at 8 (see Loss accuracy in
@@ -67,7 +69,7 @@ Design
 * The discard counter stays within -max(LW, 1.0) to LW. For a loss weight
   below 1.0 it can reach below -LW (down to -1.0), so the requirement's
   invariant (within one loss weight of zero) holds only for LW of 1.0 or more.
-  The testbench checks the wider range.
+  The scoreboard of ``make test`` checks the wider range after every slot.
 * The descriptor table and every head window entry still carry the due time
   of each packet, although the EDD key reads the class due queues.
 * The calendar keeps a bit for each half of a bucket (131,072 flip-flops at
@@ -94,26 +96,30 @@ Verification
 * The walker's ability to keep every class head in its window at one removal
   per slot is shown by tests, three assertions (``a_head_present``,
   ``a_walker_idle`` and ``a_walker_frontier``) and a bounded proof of
-  ``a_head_present`` at the smallest size with two flows (34 steps in CI, 60
-  outside it), which cannot reach a full window or walker contention.
+  ``a_head_present`` at the smallest size with two flows (34 steps in
+  ``make formal``, 60 in ``make formal-deep``). That proof cannot reach a
+  full window or walker contention, because the walker only runs in a class
+  with more flows than its window holds.
 * ``a_walker_frontier`` is checked in simulation only. It checks that a
   walker holding no lister and no found bucket, in a class with another
   flow that is not held, still searches from right behind the window's
   tail, and that this tail ends its bucket. Every insert that misses the
-  window is then found by the search or placed behind the tail. Its need
-  for a held tail means that a removal never empties a window while the
-  search for the flows behind it is still pending, which is a throughput
-  property of the walker and is not proved. The bounded proof of
-  ``a_head_present`` configures two flows, and the walker only runs in a
-  class with more flows than its window holds. The head window arm that
-  placed an insert missed by the search was removed on this argument, and
-  no test had ever taken it. A state that broke the assertion, if one
-  exists, would leave that insert out of the window, and its class could
-  then lose its head, which ``a_head_present`` reports.
-* ``cp_search_clear_race`` cannot happen at the top level,
-  because searches are issued in phase A and clears in phase B. The calendar
-  unit test reaches it.
-* The conservation proof in CI is bounded at 34 steps, which reaches only
+  window is then found by the search or placed behind the tail. The head
+  window arm that placed an insert missed by the search was removed on this
+  argument, and no test had ever taken it. The need for a held tail means
+  that a removal never empties a window while the search for the flows
+  behind it is still pending, which is a throughput property of the walker
+  and is not proved. A state that broke the assertion, if one exists, would
+  leave that insert out of the window, and its class could then lose its
+  head, which ``a_head_present`` reports.
+* ``make coverage`` hits 39 of the 40 cover points. ``cp_search_clear_race``
+  cannot happen at the top level, because searches are issued in phase A and
+  clears in phase B. The calendar unit test reaches it, but coverage merges
+  the top-level runs only.
+* No test places two flow-table writes three slots apart, the closest that
+  they can come (design review R38). ``flow_table_load`` writes every 1,000
+  cycles.
+* The conservation proof of ``make formal`` is bounded at 34 steps, which reaches only
   the first packets that leave the block. The narrowed proof of
   ``make formal-deep`` (``conservation_narrow_deep.sby``, 128 cells) passes
   44 steps, but only with two flows in two classes, 64- and 9,216-byte
@@ -125,42 +131,40 @@ Verification
   inside the bound. Outside the narrowed environment no pushout is covered
   by a proof. The runs at 16 and 136 cells have never run to their depth,
   and 136 cells is not a power of two, which the free-descriptor list
-  requires.
+  requires. ``head_present_cover_deep`` did not reach
+  ``c_pushout_with_next`` up to step 47 and was stopped. ``make formal-deep``
+  has therefore not passed as a whole.
 * The departure unit testbench plays the admission unit, so it never sends
   an invalid descriptor, a threshold pushout or a candidate that waits for
   room.
 * ``make long`` ran on the RTL of ``866244d``, before the missed-insert
-  arm of the head windows was removed, and not on the RTL of this release.
-  On that RTL all 30 seeds and all 16 parameter-end lines pass (see the
-  README). The same lines have not run on the RTL of this release.
-* ``.ci/run`` is not well under the 120 minutes of CI on a machine with
-  two cores. The six-core run of this release used 230 minutes of CPU time,
-  so two cores need at least 115 minutes. A run limited to two cores was
-  stopped after 85 minutes, with ``make lint``, ``make elab`` and
-  ``make mutants`` passed, ``make formal`` in its last proof and the
-  regression of ``make test`` still in its three coverage builds (see the
-  README). The unit tests now compile through ccache and the unit mutant
-  rows build one configuration each. Most of the remaining work is in the
-  coverage builds and runs of the regression, the top-level mutants and
-  the proofs, and none of it was moved out of CI.
+  arm of the head windows was removed, where all 30 seeds and all 16
+  parameter-end lines pass. It has not run on the RTL of this release.
+* CI misses its aim of half an hour. ``.ci/run`` of this release took
+  57 minutes on six and then eight cores of a machine shared with
+  ``make long``, and the release before took 40 minutes on eight idle cores.
+  On two cores it needs at least 115 minutes, from the 230 minutes of CPU
+  time of the six-core run, so it is not well under the 120 minutes that CI
+  allows. No two-core run has finished (see the README). Most of the work is
+  in the coverage builds and runs of the regression, the top-level mutants
+  and the proofs, and none of it was moved out of CI.
 
 Sign-off
 --------
 
-* ``make pnr`` passes for ``sqm_pushout`` and ``sqm_edd``. ``sqm_admission``
-  fails. Its best figures are -61.5 ps of setup slack (WC) and +11.8 ps of
-  hold slack after global routing, and no DRC count, because detailed
-  routing did not finish in two runs. The worst path runs from the input
-  ``i_threshold`` through the threshold compare to the output
-  ``o_discard_due`` without a register, so it has only 20 % of the period
-  between the port delays and misses at every stage from placement on.
-  ``sqm_calendar`` (``NUM_CLASSES=2 BUCKETS_PER_ZONE=256``) has no finished
-  layout after two runs. Both reached global routing with +432.4 ps of setup
-  and +23.2 ps of hold slack, and both were stopped in detailed routing, the
-  second with 1,375 violations left after three router iterations (1 hour
-  55 minutes). ``sqm_head_window`` (``DEPTH=4``) misses setup by 905.7 ps
-  after clock tree synthesis on the path from the input ``i_fetch`` to the
-  output ``o_head_valid_next`` without a register, and was stopped in the
-  timing repair of global routing. That path is part of the slot-loop
-  timing above, and only a register on the flag can close it, so no second
-  run was made.
+* ``make pnr`` passes for ``sqm_pushout`` and ``sqm_edd`` only.
+  ``sqm_admission`` misses setup by 61.5 ps at the WC corner after global
+  routing, with +11.8 ps of hold slack, and detailed routing did not finish
+  in two runs. Its worst path
+  runs from the input ``i_threshold`` through the threshold compare to the
+  output ``o_discard_due`` without a register, so it has only 20 % of the
+  period between the port delays.
+* ``sqm_calendar`` (``NUM_CLASSES=2 BUCKETS_PER_ZONE=256``) has no finished
+  layout. Both runs reached global routing with +432.4 ps of setup and
+  +23.2 ps of hold slack, and both were stopped in detailed routing, the
+  second with 1,375 violations left after three router iterations.
+* ``sqm_head_window`` (``DEPTH=4``) misses setup by 905.7 ps after clock
+  tree synthesis, from the input ``i_fetch`` to the output
+  ``o_head_valid_next`` without a register. That path is part of the
+  slot-loop timing above, and only a register on the flag can close it, so
+  the run was stopped in global routing and no second run was made.

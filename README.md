@@ -35,27 +35,61 @@ Switches*.
 | Finish and virtual time | 48 bits, 8 fraction bits | |
 
 * Finish times stamped on head-of-line packets only, per-class virtual time
-  from the packet last removed, exact products with no rounding. A weight
-  write reaches every stamp from two slots after it, including packets that
-  are buffered or wait in the input queue.
-* Two calendar zones of buckets per class, two FIFO lists per bucket chosen
-  by the finish-time bit below the bucket index, three levels of 16-way
-  summaries kept per word, and a masked first-set search that reads two
-  words.
-* EDD across classes on clamped keys, so due-time wrap cannot hang the choice.
-  The key of a class is the oldest due time of its buffered admissions.
-* Full-mark and threshold pushout from the head of the victim class, with a
-  self-calibrating loss weight from per-class load meters and a sequential
-  divider.
+  from the packet last removed, exact products with no rounding, and a
+  restart of the virtual time when a class empties. A weight write reaches
+  every stamp from two slots after it, including packets that are buffered
+  or wait in the input queue. A flow-table write is refused when the largest
+  finish step of the flow (9,216 bytes times its inverse weight) exceeds one
+  calendar zone.
+* Two calendar zones of buckets per class, with a bucket width that is a
+  programmable power of two, two FIFO lists per bucket chosen by the
+  finish-time bit below the bucket index, three levels of 16-way summaries
+  kept per word, and a masked first-set search that reads two words.
+* EDD across classes on clamped keys, with ties to the lowest class, so
+  due-time wrap cannot hang the choice. The due time is a 32-bit cycle
+  counter plus the delay bound of the class. The key of a class is the
+  oldest due time of its buffered admissions. The transmit stream honors
+  backpressure from the MAC.
+* Admission in cells of 256 bytes, with a full mark at the buffer size less
+  two jumbo frames (72 cells) and a threshold on buffered cells of
+  high loss priority. Pushout removes the head of the victim class in the
+  slot pipeline of the departure. A slot makes at most one removal, so a
+  departure and a pushout never take the same packet.
+* A self-calibrating loss weight from per-class load meters and a
+  sequential divider, loaded every 65,536 cycles, with a signed discard
+  counter and per-class deficit counters that spread the discards of one
+  loss priority over its delay classes in proportion to their load.
+* Per-flow descriptor lists, per-bucket lists and the free-descriptor list in
+  RAMs behind wrappers, with write-to-read forwarding, so back-to-back
+  operations on one flow or bucket see each other.
 * APB4 registers, per-class counters and a flow table. The C header is
   `sw/sqm_regs.h`, and the `register_header` test reads it through DPI-C.
 
 The ports, the slot order and the registers are specified in
 `doc/interface.rst`. The unit split and the tables are in
-`doc/microarchitecture.rst`, and the review of the plan in
+`doc/microarchitecture.rst`, and the design review in
 `doc/design_review.rst`.
 
+## Release 1.0
+
+Release 1.0 is the whole block with the features above, in the default
+build and over the parameter ranges of the table. It passes
+`make lint`, `make elab`, `make test`, `make formal`, `make coverage` and
+`make mutants` in CI. Every figure under Measured results names the make
+target that measured it, and `doc/known_issues.rst` lists each failing test,
+each check that was not run, and each missed target with its best figure.
+Timing at 384 MHz and `make pnr` are among the missed targets.
+
+No data corruption or hang is known. Every run of the regression compares
+each transmit and discard in order with the reference model and checks
+handle conservation and per-flow order. Its only failures are the
+fairness bound in `zone_hold` and the flow share of discards in two
+`loss_ratio` points. Such a miss changes which packet leaves or is pushed
+out first, and it loses or duplicates no packet.
+
 ## Using the repository
+
+You run every flow from the root of the repository with make.
 
 | Command | What it does |
 |---|---|
@@ -73,13 +107,15 @@ The ports, the slot order and the registers are specified in
 | `make gate` | the minimum build's netlist from `make synth BUILD=min` in Icarus with the platform's cell models, from X (outside CI) |
 | `make pnr UNIT=sqm_edd` | layout of one unit with the OpenROAD flow on ASAP7, checked for routing, DRC and timing at both corners (outside CI, see `pnr/README.md`) |
 
-Every target runs its independent steps in parallel on `nproc` cores. The
+Every target except `make pnr` runs its independent steps in parallel on
+`nproc` cores, and `make pnr` uses `PNR_CORES` (2 by default). The
 regression runs on Verilator builds with line, branch and cover-point
 counters, so `make coverage` merges the counts of the `make test` runs and
 builds and runs nothing again. Verilator builds go through ccache
 (`build/ccache`), which the mutant copies share. A mutant copy builds the
 testbench with each module in files of its own, so it recompiles only the
-module that its fault changes.
+module that its fault changes. The testbench, its tests and the reference
+model are described in `dv/README.md`.
 
 ## Continuous integration
 
@@ -123,31 +159,32 @@ two-core run is therefore not well under the 120 minutes that CI allows
 Each figure names the make target that measured it. All were run on this
 machine, with `dv/run_regress.sh` on builds without coverage counters, which
 run the same lines as `make test`, unless a row says otherwise. The figures of
-`make test`, `make coverage` and `make mutants` were measured on the RTL of
-this repository. The others were measured on the RTL of `866244d`, which
-differs from it only in the insert logic of the head windows. That RTL had an
-arm for an insert missed by the walker's search, which no test took, and this
-one has the assertion `a_walker_frontier` in its place (see
-`doc/known_issues.rst`).
+`make test`, `make formal`, `make coverage` and `make mutants` were measured
+on the RTL of this repository. The others were measured on the RTL of
+`866244d`, which differs from it only in the insert logic of the head windows,
+unless the text names another commit. That RTL had an arm for an insert missed
+by the walker's search, which no test took, and this one has the assertion
+`a_walker_frontier` in its place (see `doc/known_issues.rst`).
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds | 140 runs: 136 pass, 4 known failures (`min loss_ratio 1`, `flows_max loss_ratio 3`, and `zone_hold` on both builds, listed in `dv/tests/cases/known_failures.txt`) | `make test` in `.ci/run` (all lines of `dv/tests/cases/regress.txt`) |
+| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds and two `loss_ratio` lines of `flows_max` | 140 runs: 136 pass, 4 known failures (`min loss_ratio 1`, `flows_max loss_ratio 3`, and `zone_hold` on both builds, listed in `dv/tests/cases/known_failures.txt`) | `make test` in `.ci/run` (all lines of `dv/tests/cases/regress.txt`) |
 | Unit tests of the calendar and the departure, the departure against its own model with 16 cases on 8 classes with 1,024 buckets per zone and 4 classes with 4,096 | 6 and 39 runs pass | `make test` (`dv/unit/calendar/run.sh`, `dv/unit/departure/run.sh`) |
 | Removals per slot, one backlogged flow of 64-byte packets, MAC always ready | 1.0000 (10,000 in 20,000 cycles), both builds | `make test` (`lone_flow_rate`) |
 | Removals per slot, one flow per bucket in every class | 1.0000, both builds | `make test` (`one_flow_per_bucket`) |
 | Enqueues and departures per cycle, 64-byte packets offered every two cycles, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (one every 2.5804 cycles, 148.81 Mpps), both builds | `make test` (`rate_pushout`) |
 | Removals per slot, one flow of 64-byte packets above the full mark, MAC at 148.8 Mpps with short stalls | 1.0000, with 2,029 (default) and 2,001 (minimum) pushouts between two departures in 10,000 slots | `make test` (`lone_flow_pushout`) |
-| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | met, the worst pair at 0.87 of the bound on both builds (0.83 in `fairness_bucket_order`, the case of review R13) | `make test` (`fairness`, `fairness_bucket_order`) |
+| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | met, the worst pair at 0.87 of the bound on both builds (0.83 in `fairness_bucket_order`, the case of design review R13) | `make test` (`fairness`, `fairness_bucket_order`) |
 | A flow-table access every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles (30 reads and 30 writes), 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
 | Share of the transmitted bytes of a backlogged flow whose inverse weight is written from 256 to 1,024 and then to 128, against its weight share among four flows | 0.3540, 0.1203 and 0.5217 against 0.3529, 0.1200 and 0.5217 (default), 0.3534, 0.1205 and 0.5213 (minimum), and every stamp takes the new weight from slot j + 2 on | `make test` (`weight_backlog`) |
 | Weight write to a flow whose packets wait behind 8, 12 or 16 flows of its class, placed in every slot from before the walker fetches it to after its first restamp, and 40 writes under random traffic at 105 % load | every stamp matches the model, both builds | `make test` (`weight_unfetched`) |
-| Walker under contention, every class with many flows a bucket or more apart, 300 % load of 64-byte packets, frequent MAC stalls and pushouts, 20,000 packets a seed | target: all 1,000 seeds of the minimum build and all 100 of the default build pass. 1,000 of 1,000 seeds (1001 to 2000) pass at the minimum build and 100 of 100 (1001 to 1100) at the default build | `make walker-seeds` |
+| Walker under contention, every class with many flows a bucket or more apart, 300 % load of 64-byte packets, frequent MAC stalls and pushouts, 20,000 packets a seed, where the target is that all 1,000 seeds of the minimum build and all 100 of the default build pass | 1,000 of 1,000 seeds (1001 to 2000) pass at the minimum build and 100 of 100 (1001 to 1100) at the default build | `make walker-seeds` |
 | Calendar search returns the earliest set bucket half in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 steps, and 24 steps with a one-cycle reset | `make formal` |
 | Handle conservation and per-flow order at 128 cells in a narrowed environment (two flows in two classes, 64- and 9,216-byte packets, a descriptor every cycle, MAC stalled until the 8 transmit credits are spent, first five transfers and first 125 cycles fixed) | bounded proof, 44 steps (to cycle 168). Its cover run reaches a restart by pushout and a pushout in the slot after a departure at step 35, a departure in the slot after a pushout at step 37, and a pushout and a full discard at the discard port at step 38, and none of them earlier | `make formal-deep` (`conservation_narrow_deep`, `conservation_narrow_cover_deep`) |
 | Every class that holds a visible flow has its head in its window (`a_head_present`), smallest size, two flows | bounded proof, 34 steps (60 steps in `make formal-deep`) | `make formal` |
 | Gate-level test: the minimum build's netlist (454,770 cells and 17 RAM black boxes from `make synth BUILD=min`, with the behavioural RAM model `dv/gate/sqm_gate_ram.sv`), started from X in Icarus | passes: every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives, 2,340 cycles | `make gate` |
+| Corner cases of the requirements, one directed test each: a finish time in the other zone while the current zone holds a flow, a class that restarts while a pushout is in flight, departures and pushouts back to back on one class, as when both would take one packet, a low-priority discard due with no low-priority packet buffered, a jumbo frame at the full mark, due-time wrap, and resets under traffic with an access in the first cycle after each | every run passes, and every cover point of these events is hit (`cp_zone_flip`, `cp_restart_by_pushout`, `cp_departure_after_pushout`, `cp_threshold_without_low`, `cp_fallback_discard`, `cp_jumbo_at_full_mark`, `cp_due_wrap`, `cp_reset_with_packets`) | `make test` (`zone_other` of the departure unit test, `pushout_restart`, `same_packet`, `no_low_packet`, `full_mark_jumbo`, `due_wrap`, `reset`, `reset_first_cycle`), `make coverage` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types | every value and access type as the header gives, both builds | `make test` (`register_header`) |
 | Line and branch coverage, cover points, mutants | 99.6 % of lines (529 of 531), 99.5 % of branches (773 of 777), 39 of 40 cover points (`cp_search_clear_race` missed, see `doc/known_issues.rst`). 28 of 30 mutants killed and 2 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
 | Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds without resets, and the mixed parameter ends of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds | on the RTL of `866244d`: all 20 acceptance seeds, all 10 further seeds and all 16 parameter-end lines pass, 0 mismatches. The lines ran with `dv/run_regress.sh` in three parts, at 1,026 s to 4,113 s a seed on a loaded machine. They have not run on the RTL of this repository | `make long` |
@@ -189,15 +226,20 @@ start at `i_rst_n`, which `sqm_regs` uses in its APB outputs without a
 register. `syn/README.md` gives the worst path of each group and the figures
 of the minimum build, which misses by 1,085.9 ps.
 
-`make pnr UNIT=sqm_pushout` and `make pnr UNIT=sqm_edd` lay out the pushout
-unit (3,705 cells) and the departure decision (6,386 cells) with every net
-routed, no DRC violation and no negative setup or hold slack over the WC and
-BC corners (+345.1 and +5.1 ps, +516.2 and +14.5 ps). `make pnr
-UNIT=sqm_admission` misses setup by 61.5 ps after global routing on the path
-from `i_threshold` to `o_discard_due`, which has no register, and its
-detailed routing has not finished. `sqm_calendar` at its reduced size passed
-global routing with +432.4 ps of setup slack, but detailed routing did not
-finish in two runs (1,375 violations left after three router iterations).
+The block is far larger than the 40,000 cells that the flow lays out whole,
+so `make pnr` takes it unit by unit, with `sqm_calendar` and
+`sqm_head_window` at reduced sizes. `pnr/README.md` names the RTL of each
+layout (`ca0ff3f` for `sqm_pushout`, `1824725` for `sqm_edd` and
+`sqm_admission`, `866244d` for the others). `make pnr UNIT=sqm_pushout` and
+`make pnr UNIT=sqm_edd` lay out the pushout unit (3,705 cells) and the
+departure decision (6,386 cells) with every net routed, no DRC violation and
+no negative setup or hold slack over the WC and BC corners (+345.1 and
++5.1 ps, +516.2 and +14.5 ps). `make pnr UNIT=sqm_admission` misses setup by
+61.5 ps after global routing on the path from `i_threshold` to
+`o_discard_due`, which has no register, and its detailed routing has not
+finished. `sqm_calendar` at its reduced size passed global routing with
++432.4 ps of setup slack, but detailed routing did not finish in two runs
+(1,375 violations left after three router iterations).
 `make pnr UNIT=sqm_head_window PNR_PARAMS="DEPTH=4"` misses setup by 905.7 ps
 after clock tree synthesis, from `i_fetch` to `o_head_valid_next` without a
 register (see `pnr/README.md`).
@@ -215,9 +257,9 @@ the largest relative error of a flow's share of its class's pushouts against
 its share of the offered packets, over the flows with 200 pushouts or more.
 The requirement allows 5 %, 10 % and 5 %.
 
-The grid below is one run of `make loss` on this RTL. A figure marked miss
-is outside the requirement, and a loss ratio with a bound lies at a point
-where the target is unreachable.
+The grid below is one run of `make loss` on the RTL of `866244d`. A figure
+marked miss is outside the requirement, and a loss ratio with a bound lies at
+a point where the target is unreachable.
 
 | Delay classes | Target | Mix | Loss ratio | Class spread | Worst flow share error (its discards) |
 |---|---|---|---|---|---|
@@ -272,7 +314,8 @@ of the 42 points and reaches 18.3 % at the worst. The regression runs two
 points with every check, `min loss_ratio 117` and `flows_max loss_ratio 110`,
 which pass, and two more at target 8 and mix 1.4 that miss the flow share
 (6.4 % and 5.4 %). At every load that was checked, `LOSS_WEIGHT` equalled the
-reference model's value. The cause of the flow share misses is given in
+reference model's value and lay within 2^-10 of the formula in double
+precision. The cause of the flow share misses is given in
 `doc/known_issues.rst`.
 
 ## Known issues
