@@ -1,17 +1,20 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it,
-and again later from the plan and the requirements alone. Each row is a case
-that broke the plan, with its fix and the test or run that covers it. Where
-the last column says that a run or measurement is not built, that part of
-the case has no test yet. Rows R22 to R28 and R30 come from a review of the
-calendar without probe ports, made from its section of the microarchitecture,
-the table ports and the requirements. Rows R32 to R36 come from a review of
-the class due queue, made from the changed specification and the
-requirements. Rows R37 to R39 come from a review of the weight rule, made from
-the changed specification, its section of the microarchitecture and the
-requirements.
+Each row is a case that broke an earlier form of the design, or that its
+documents left undecided, worked step by step through the plan, the
+specification or the microarchitecture. The row gives its severity, the fix
+or the reason for none, and the test or run that covers it. R1 to R21 were
+worked through the plan. R22 to R28 and R30 concern the calendar section of
+the microarchitecture and the table ports, R32 to R36 the class due queue of
+the specification, and R37 to R39 the weight rule of the specification and
+its section of the microarchitecture. R29 and R31 were found by tests.
+
+A test named in the last column runs in CI, in ``make test`` (the unit tests,
+the reference model's own cases and the regression lists
+``dv/tests/cases/regress.txt`` and ``dv/tests/cases/mutant_tests.txt``),
+``make coverage`` or ``make formal``. A run that is made outside CI names its
+make target and says so.
 
 .. list-table::
    :header-rows: 1
@@ -32,8 +35,10 @@ requirements.
        after a fallback discard and at an LW load.
      - Loss-calibration unit test (counter rule, fallback clamps and loads
        against its model), ``no_low_packet`` and the ``overload`` runs against
-       the reference model. ``loss_ratio`` at target 8 and mixes 0.3 and 1.4
-       (LW near 2.4 and 11.2) in ``make loss``.
+       the reference model. ``loss_ratio`` at target 8 and mix 1.4 in two
+       lines of the regression (known failures for their flow shares), and
+       at target 8 and mixes 0.3 and 1.4 (LW near 2.4 and 11.2) in
+       ``make loss``, which runs outside CI.
    * - R2
      - Every discard added every class's meter to its deficit. The high
        classes saturated during low discards and the lowest class took every
@@ -42,9 +47,10 @@ requirements.
      - A discard updates only the deficits of its own loss priority, which
        then sum to a constant and saturate only for classes without packets.
      - Loss-calibration unit test (deficits of one priority against its model)
-       at 2 and 4 delay classes. ``loss_ratio`` measures the loss-rate spread
-       of the classes of each priority at 2 and 4 delay classes in
-       ``make loss``.
+       at 2 and 4 delay classes. ``loss_ratio`` checks the loss-rate spread
+       of the classes of each priority at 2 and 4 delay classes, in five
+       lines of the regression and over the grid of ``make loss``, which runs
+       outside CI.
    * - R3
      - Inserts were placed in the head window only before its last entry. An
        insert behind the last entry but before a fetch in flight was skipped,
@@ -57,8 +63,9 @@ requirements.
        insert directly.
      - ``many_flows_bucket``, ``one_flow_per_bucket``, the regression's window
        cover points (insert before the frontier end, append behind a held tail,
-       window overflow) in ``make coverage``, the assertion that every
-       class holding packets has its head in the window, and the departure
+       window overflow) in ``make coverage``, the assertion that every class
+       holding packets has its head in the window (``a_head_present``, also
+       proved to 34 steps by ``make formal-head_present``), and the departure
        unit cases ``frontier_full``, ``frontier_tail``, ``frontier_flight``
        and ``frontier_empty``.
    * - R4
@@ -68,10 +75,10 @@ requirements.
      - medium
      - The search starts from a position masked at all three summary levels,
        and the walker searches from the bucket after its last entry.
-     - Calendar unit test (every start-position case, both zones),
-       ``formal/calendar`` (unbounded), ``one_flow_per_bucket`` (one
-       removal per slot measured), and the departure unit case
-       ``masked_search``.
+     - Calendar unit test (every start-position case, both zones), the
+       calendar proof (``make formal-calendar``, unbounded),
+       ``one_flow_per_bucket`` (one removal per slot measured), and the
+       departure unit case ``masked_search``.
    * - R5
      - Restamping from a monotonic V = max(V, F) lost service inside a bucket,
        and rounding each step to a whole virtual byte drifted by about 0.74
@@ -90,15 +97,18 @@ requirements.
      - The previous finish is kept per flow and used only while it lies less
        than one bucket width ahead of V. A class change or an enable clears
        it.
-     - ``class_move``.
+     - ``class_move`` (a flow that emptied a busy class is moved to another
+       class and refilled, refilled within one bucket width, then disabled,
+       enabled and refilled).
    * - R7
      - A restamp and an admission into two non-empty buckets needed more than
        two writes per slot on one table.
      - high
      - Links and bucket pointers are tables of their own, and every table
-       serves at most two reads and two writes per slot (see the
-       microarchitecture notes).
-     - Port-use assertions on the tables in ``sqm_departure``, the
+       serves at most two reads and two writes per slot (see Tables in the
+       microarchitecture).
+     - Port-use assertions on the tables in ``sqm_departure``,
+       ``sqm_departure_apply``, ``sqm_walker`` and ``sqm_queue_mem``, the
        ``all_classes`` runs at 400 % load of 64-byte packets, and the
        departure unit case ``restamp_insert``.
    * - R8
@@ -126,8 +136,9 @@ requirements.
      - high (requirement)
      - No design change. The full grid is run and the unreachable points are
        reported against the requirement with the bound.
-     - ``make loss`` runs targets 8, 32 and 128 at mixes 0.3 to 3 and
-       reports the points above the bound with the ratio that they reach.
+     - ``make loss``, outside CI, runs targets 8, 32 and 128 at mixes 0.3 to
+       3 and reports the points above the bound with the ratio that they
+       reach.
    * - R11
      - A delay bound change could be applied to stored arrival times by the
        RTL and to due times by the model.
@@ -174,7 +185,7 @@ requirements.
      - A window entry holds the head packet and the next packet with its
        product, and the next one is prefetched as soon as the record is used.
      - ``lone_flow_rate`` (one removal per slot measured) and the assertion
-       that a restamp product is ready.
+       that a restamp product is ready (``a_restamp_ready``).
    * - R16
      - The timing queue link needed three writes in a slot when a removal had
        to clear the removed flow's link.
@@ -193,8 +204,10 @@ requirements.
        and for each class's head departing, and selected by the EDD winner.
        CNT and the deficits are computed for every update that the slot can
        make and only selected in the apply cycle.
-     - ``make synth`` per unit and at full size (see the README). The whole
-       regression runs on the restructured units.
+     - ``make synth``, outside CI, times the full-size build and lists the
+       slack of each unit (see Timing in the README). Its last run misses the
+       clock (see the known issues), so no run shows this case closed yet.
+       The whole regression runs on the restructured units.
    * - R18
      - With only the next packet held, a lone 64-byte flow needs a link read,
        a descriptor read, the multiply and a 48-bit add after its entry is
@@ -219,9 +232,12 @@ requirements.
        meanwhile, and EDD, eligibility and the fallback and threshold tests see
        visible heads only.
      - ``restart_arrival``, ``empty_class_discard``, ``pushout_restart`` and
-       ``same_packet``, the model's own cases, and the assertions that a
-       decision never names a class without a visible head and that a pushout
-       never removes the packet admitted in its slot.
+       ``same_packet``, the reference model's cases ``restart_and_arrival``,
+       ``visible_order``, ``visible_fallback`` and ``visible_pushout``, and
+       the assertions that a decision never names a class without a visible
+       head (``a_visible_decision``) and that a pushout never removes the
+       packet admitted in its slot (``a_pushout_not_admitted``, bound in the
+       regression's coverage builds).
    * - R20
      - With two lists per bucket the walker followed the lower list's empty
        link to the next bucket and skipped the upper list, and a removal that
@@ -234,11 +250,11 @@ requirements.
        walker searches from the upper half of a bucket after its lower list.
      - ``bucket_halves`` and ``halves_drain`` (both halves of one bucket
        behind a full window, then drained), ``halves_one_empty`` (the lower
-       half emptied while the upper half holds a flow), the model's own
-       ``bucket_halves`` case, the calendar unit test (set and clear of each
+       half emptied while the upper half holds a flow), the reference model's
+       case ``bucket_halves``, the calendar unit test (set and clear of each
        half, a search from an upper half, one half emptied while the other
        holds a flow), the departure unit's ``bucket_halves`` case,
-       ``formal/calendar`` at the half level, ``fairness_bucket_order`` and
+       the calendar proof at the half level, ``fairness_bucket_order`` and
        ``fairness``.
    * - R21
      - Giving APB the admission lookup's port costs an enqueue slot per access
@@ -251,17 +267,18 @@ requirements.
        cycles before it completes. The refusal of a class change or disable
        counts the descriptors of the flow in the input queue, found by a
        parallel compare against a flow-ID register per queue entry and
-       pipeline stage. The entry is read at the lookup after the transfer,
-       not at admission, so a weight write leaves the products of waiting
-       and buffered packets on the old weight (a known issue).
+       pipeline stage. The entry is read at the lookup after the transfer.
+       A later weight write reaches waiting and buffered packets through the
+       admission's queued descriptors and the refresh of held entries (see
+       R37 to R39).
      - ``flow_table_load`` (reads and weight writes every 1,000 cycles at
        400 % load, enqueue rate measured), ``flow_table_first_cycle``, and
        ``waiting_weight_change``, ``waiting_class_change`` and
        ``waiting_disable`` (a descriptor waiting for more than eight slots,
        then transfers from S(j) - 4 to S(j) + 1 around a write that
        completes in S(j) + 1). The scoreboard checks the completion cycle of
-       every APB access, and the model's ``flow_table_timing`` case the
-       boundary.
+       every APB access, and the reference model's case
+       ``flow_table_timing`` the boundary.
    * - R22
      - Two flows of one half restamped into one empty list in consecutive
        slots. The second reads bucket last in the cycle that the first writes
@@ -298,7 +315,8 @@ requirements.
        racing set counts only at or after the start. The calendar section now
        states the masks.
      - Calendar unit test (starts near a set half, starts in an upper half
-       that skip the lower one), ``formal/calendar``.
+       that skip the lower one), the calendar proof
+       (``make formal-calendar``).
    * - R25
      - The clear of a half relies on the last-of-list flag of the removed
        entry, and the section did not say what keeps the flag exact when an
@@ -327,8 +345,9 @@ requirements.
      - It is written in the phase A in which the restamp would have been
        written, which carries no other flow list write. Assertions check one
        write per cycle.
-     - ``walker_contention`` (stamps placed before late restamps) and the
-       assertions in every top-level run.
+     - ``walker_contention`` (stamps placed before late restamps, six seeds
+       in the regression and the seed ranges of ``make walker-seeds`` outside
+       CI) and the assertions in every top-level run.
    * - R28
      - One removal per slot with one flow per bucket needs one list found per
        slot, which holds only if a search result starts the next search
@@ -338,11 +357,11 @@ requirements.
        of the next search in the following phase A. The section now says so.
      - ``one_flow_per_bucket`` (one removal per slot measured).
    * - R29
-     - Found by the departure unit test, not by the review. Bucket last is not
-       initialized, so a list that was never used can name a flow number at
-       or above ``NUM_FLOWS``. The flow list read used its low bits, which can
-       be the flow being inserted, whose entry is written in the same cycle,
-       so an empty list looked non-empty and bucket first was never written.
+     - Found by the departure unit test. Bucket last is not initialized, so
+       a list that was never used can name a flow number at or above
+       ``NUM_FLOWS``. The flow list read used its low bits, which can be the
+       flow being inserted, whose entry is written in the same cycle, so an
+       empty list looked non-empty and bucket first was never written.
      - high
      - The flow list returns no list for a flow number past the build's
        flows.
@@ -366,10 +385,10 @@ requirements.
      - ``zone_hold`` builds the case from the ports and checks the fairness
        bound on every departure. It is listed as a known failure.
    * - R31
-     - Found by tracing ``make loss``, not by a review. The EDD key was the
-       due time of the class head. A flow with a short queue has a young head,
-       so its class lost the EDD choice while that flow was its head, and the
-       class's pushouts fell on it. Flow shares of the discards missed their
+     - Found by tracing ``make loss``. The EDD key was the due time of the
+       class head. A flow with a short queue has a young head, so its class
+       lost the EDD choice while that flow was its head, and the class's
+       pushouts fell on it. Flow shares of the discards missed their
        rate shares by 52 % to 478 %, and at target 128 and mix 1 the loss
        ratio stopped at 42.3 and 91.2 because the low classes drained and the
        discards fell back to high priority.
@@ -377,9 +396,9 @@ requirements.
      - The key of a class is the oldest due time in a queue of its due times
        in admission order. Every removal retires the oldest entry, whichever
        packet leaves, so the key no longer depends on which flow is the head.
-     - ``class_due_order`` (model test, hand-computed order), ``bound_change``,
-       ``loss_ratio`` lines of the regression at 2 and 4 delay classes, and
-       ``make loss``.
+     - The reference model's case ``class_due_order`` (hand-computed order),
+       ``bound_change``, the ``loss_ratio`` lines of the regression at 2 and 4
+       delay classes, and ``make loss``, which runs outside CI.
    * - R32
      - With the class key, the head of one class can leave after the head of
        another class that is due earlier. Flows g (due 30,100) and f (due
@@ -434,7 +453,8 @@ requirements.
        the constant counts from the slot whose second cycle completes the
        write.
      - ``weight_backlog`` (restamp and waiting rounds at slots j + 1 and
-       j + 2), ``waiting_weight_change``.
+       j + 2), ``waiting_weight_change``, and the reference model's case
+       ``weight_latency`` (stamps of slots j + 1 and j + 2).
    * - R38
      - The microarchitecture gave five cycles between two flow-table writes
        for one refresh at a time, but a refresh takes six.
