@@ -41,6 +41,11 @@ Parameters
      - 1024 to 4096, power of two
      - calendar buckets in each of the two zones of a class
 
+``sqm_top`` has one more parameter, ``HEAD_WINDOW_DEPTH`` (default 8), the
+number of head window entries of each class (see the microarchitecture). It
+is an implementation parameter that this page does not depend on, and only 8
+is built and tested.
+
 The number of classes is ``NUM_CLASSES = 2 * NUM_DELAY_CLASSES``. A class
 number is ``2 * delay class + loss priority``. Loss priority 0 is low, so even
 classes are low-loss-priority classes (they are discarded first) and odd
@@ -201,7 +206,7 @@ parameters, so a flow ID above ``NUM_FLOWS - 1`` can be sent and is refused.
    * - ``i_pstrb``
      - 4
      - in
-     - APB write strobes; a write with any strobe low is refused
+     - APB write strobes (a write with any strobe low is refused)
    * - ``i_pprot``
      - 3
      - in
@@ -525,10 +530,11 @@ Priority choice
 
 A class is eligible when it has a head after step 2. Because step 3 runs
 only in a slot in which step 1 removed nothing, and step 2 never makes a
-head, these are the classes that have a head at the start of the slot. A threshold discard
-is low priority. For a full discard, the wanted priority is low when
-``CNT + 1.0 <= LW`` and high otherwise. If no class of the wanted priority is
-eligible, the other priority is used and the discard is a fallback discard.
+head, these are the classes that have a head at the start of the slot. A
+threshold discard is low priority. For a full discard, the wanted priority
+is low when ``CNT + 1.0 <= LW`` and high otherwise. If no class of the
+wanted priority is eligible, the other priority is used and the discard is a
+fallback discard.
 
 A low discard adds 1.0 to CNT and a high discard subtracts LW. After a
 fallback discard, CNT is then clamped to the range -LW to LW. The sum is
@@ -575,9 +581,10 @@ Reset and initialization
 low, ``o_enq_ready``, ``o_tx_valid``, ``o_disc_valid`` and ``o_pready`` are
 low, so no port takes a transfer. The APB master must hold ``i_psel`` low
 while ``i_rst_n`` is low, so the setup phase of the first access can fall in
-cycle 0 at the earliest. Packets buffered before a reset are
-forgotten, and so are the entries of the transmit and discard queues and
-the due-time queues of the classes. The environment resets the packet buffer manager with the block.
+cycle 0 at the earliest. Packets buffered before a reset are forgotten, and
+so are the entries of the transmit and discard queues and the due-time queues
+of the classes. The environment resets the packet buffer manager with the
+block.
 
 During the sweep (cycles 0 to ``INIT_CYCLES - 1``) register accesses complete
 normally and flow-table accesses wait. After it, the status bit ``INIT_DONE``
@@ -730,7 +737,10 @@ A refused write returns ``o_pslverr``, changes nothing and sets the sticky
 Counters are 32 bits and wrap. Registers of classes at or above
 ``NUM_CLASSES`` and flow entries at or above ``NUM_FLOWS`` are unmapped.
 Because the checks are made in order, a descriptor of a disabled flow with a
-bad length counts as ``DISCARD_DISABLED``.
+bad length counts as ``DISCARD_DISABLED``. A descriptor of a disabled flow
+carries the class of the flow's entry on ``o_disc_class``. A write with the
+enable bit clear can leave a class at or above ``NUM_CLASSES`` there, and
+such a discard is then counted in no register.
 
 Requests that meet
 ------------------
