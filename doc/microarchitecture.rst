@@ -18,14 +18,17 @@ Units
        occupancy and H, which discard is
        due
    * - ``sqm_loss_calib``
-     - load meters, loss-weight divider, CNT, deficits, priority and victim
-       class of a discard
+     - load meters and their sums (``sqm_loss_calib_meter``), sequential
+       loss-weight divider (``sqm_loss_calib_divider``), CNT and LW
+       (``sqm_loss_calib_counter``), deficits, priority and victim class of
+       a discard
    * - ``sqm_virtual_time``
      - per-class V, Z and E, stamps of newly backlogged flows
    * - ``sqm_calendar``
-     - per-class bitmaps of both halves of every bucket of both zones, with
-       three levels of 16-way bucket summaries, masked first-set search
-       (``sqm_calendar_search``)
+     - per-class bitmaps of both halves of every bucket of both zones
+       (``sqm_calendar_plane``), with three levels of 16-way bucket
+       summaries, masked first-set search (``sqm_calendar_search``, with
+       ``sqm_calendar_mux`` and ``sqm_first_set``)
    * - ``sqm_queue_mem``
      - every table in RAM behind the wrappers, write-to-read forwarding,
        free-descriptor list, initialization sweep, slot phase
@@ -61,9 +64,14 @@ Units
    * - ``sqm_top``
      - connects the units
 
-RAMs sit behind ``sqm_ram_1r1w`` (one read and one write port, one-cycle
-read latency, a read of the address written in the same cycle returns the
-old data) and ``sqm_ram_1rw``. Small queues use ``sqm_fifo``.
+The units from ``sqm_departure_heads`` to ``sqm_walker`` sit inside
+``sqm_departure``. Shared types and constants are in ``sqm_pkg``, and those
+of the scheduling core in ``sqm_departure_pkg``. Every RAM sits behind
+``sqm_ram_1r1w`` (one read and one write port, one-cycle read latency, a read
+of the address written in the same cycle returns the old data). The
+single-port wrapper ``sqm_ram_1rw`` is in ``rtl/sqm.f`` but no table uses it.
+Small queues use ``sqm_fifo``, and every length by weight product is formed
+in ``sqm_multiplier``.
 
 Slot phase
 ----------
@@ -88,8 +96,10 @@ Phase A decides the slot:
    compare of CNT and LW, and the victim of each priority from an all-pairs
    compare matrix over the registered sums of deficit and meter, masked by
    the classes with a visible head.
-3. ``sqm_departure`` turns a due discard into a pushout of the victim class
-   when step 1 removed nothing.
+3. ``sqm_admission`` raises ``discard_due`` only when step 1 removed
+   nothing, a discard credit is left after step 2, a class has a visible
+   head and a full or threshold discard is due. ``sqm_departure`` turns it
+   into a pushout of the victim class.
 
 Every decision is registered at the end of phase A. Phase B applies it.
 ``sqm_virtual_time`` updates the class state. The removed flow is restamped
@@ -223,26 +233,38 @@ Phase-A decision
      - step-1 departure of this slot
    * - ``head_visible[c]``, ``head_cells[c]``, ``tx_credit``
      - departure
-     - admission, loss calibration
+     - admission
      - registered at the end of the phase B before: class c has a visible
        head, the cells of that head, a transmit credit is free
-   * - ``want_low``, ``victim_onehot``
+   * - ``eligible``
+     - admission
+     - loss calibration
+     - the classes with a visible head, which a discard can take its victim
+       from
+   * - ``want_low``
      - loss calibration
      - admission
-     - wanted priority of a full discard, victim of the discard
+     - CNT + 1.0 <= LW, for the threshold check
+   * - ``victim_onehot``
+     - loss calibration
+     - admission
+     - victim class of a discard, for occupancy and H after the slot
    * - ``disc_credits``
      - pushout
      - admission
      - free discard credits at the start of the slot
    * - ``take``, ``admit``, ``invalid_discard``
      - admission
-     - departure
+     - departure, loss calibration (``admit``)
      - what step 2 does with the candidate
-   * - ``discard_due``, ``discard_reason``, ``victim_class``,
-       ``discard_high``
-     - admission and loss calibration
+   * - ``discard_due``, ``discard_threshold``
+     - admission
+     - departure, loss calibration
+     - step-3 pushout and whether it is a threshold discard
+   * - ``victim_class``
+     - loss calibration
      - departure
-     - step 3 request; departure runs it only when step 1 removed nothing
+     - victim class of the pushout
 
 Phase-B result
 ~~~~~~~~~~~~~~
@@ -259,8 +281,8 @@ No APB input reaches an APB output in the same cycle. ``sqm_regs`` decodes a
 register access in its setup phase and registers the read data, the static
 checks of a write and a flag that the next cycle is the access phase of a
 register access. ``o_pready``, ``o_pslverr`` and ``o_prdata`` are driven from
-these registers in the first access-phase cycle, so a register access still
-completes there. Writes are applied in that cycle as before.
+these registers in the first access-phase cycle, so a register access
+completes there. Writes are applied in that cycle.
 
 A read that completes in slot k must return a value from the end of slot
 k - 1 or later (see Requests that meet in ``doc/interface.rst``). The steps of
@@ -400,19 +422,20 @@ entry carries the last-of-list flag, and that flow set the half when it was
 inserted, at least one slot earlier. The flag is exact for two reasons. A
 fetch compares its flow with bucket last including the writes that have not
 reached the table (``sqm_walker``), and an insert appended behind a held entry
-clears that entry's flag in the slot of the insert (``sqm_head_window_insert``).
-``sqm_calendar`` asserts the rule. It lets the search restore a cleared bit
-without reading its old value (see Search).
+clears that entry's flag in the slot of the insert
+(``sqm_head_window_insert``). ``sqm_calendar`` asserts the rule. It lets the
+search restore a cleared bit without reading its old value (see Search).
 
-The bitmap keeps a bit per half, not the bit per bucket of the plan, with the
-half state in the bucket tables. With a bit per bucket, every search result
-would need the state of the lower half before the walker reads bucket first,
-and every clear would need the state of the other half. Each is a read of
-bucket last followed by a read of the flow list (see Empty lists). The walker
-copy of bucket last has no read port to spare, so a third copy would be
-needed, 1.8 Mbit at the default build against the 64 Kbit of leaf bits that
-it saves. The clear would also land a slot after the removal that empties the
-bucket, and a search in that slot could return an empty bucket.
+The bitmap keeps a bit per half rather than a bit per bucket, which would
+leave the half state to the bucket tables. With a bit per bucket, every
+search result would need the state of the lower half before the walker reads
+bucket first, and every clear would need the state of the other half. Each
+is a read of bucket last followed by a read of the flow list (see Empty
+lists). The walker copy of bucket last has no read port to spare, so a third
+copy would be needed, 1.8 Mbit at the default build against the 64 Kbit of
+leaf bits that it saves. The clear would also land a slot after the removal
+that empties the bucket, and a search in that slot could return an empty
+bucket.
 
 Search
 ~~~~~~
