@@ -117,8 +117,9 @@ make target and says so.
      - high
      - The key is (due - now) as a signed number clamped to -2^30 .. 2^30 - 1,
        delay bounds stay below 2^30, and ties go to the lowest class.
-     - ``due_wrap`` (CYCLE written near 2^32 between arrivals, bounds near
-       2^30), the EDD clamp cover points in ``make coverage``, and the
+     - ``due_wrap`` (CYCLE written near 2^31 and 2^32 between arrivals, and
+       bounds near 2^30 in one line), the EDD clamp cover points in
+       ``make coverage``, and the
        departure unit cases ``edd_wrap``, ``edd_clamp`` and ``edd_overdue``.
    * - R9
      - "A full discard stays due" and "a full discard is due while occupancy
