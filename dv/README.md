@@ -13,13 +13,11 @@ with the prediction, in order, and stops at the first difference.
 dv/run_regress.sh [list...]
 ```
 
-The script first builds and runs the model's own directed test, then builds
-the testbench once per configuration named in the lists and runs every line in
-parallel. The list defaults to `dv/tests/cases/regress.txt`, and `make test`
-adds `dv/tests/cases/mutant_tests.txt`. Each run prints
-one line, and the script ends with `N passed, N failed`. It exits with 1 when
-a run fails that is not listed in `dv/tests/cases/known_failures.txt`. Runs
-that are listed there still run and print `KNOWN-FAIL`.
+The script runs the model's own directed test, builds the testbench once per
+configuration named in the lists and runs the lines in parallel. The list
+defaults to `dv/tests/cases/regress.txt`, and `make test` adds
+`dv/tests/cases/mutant_tests.txt`. The script ends with `N passed, N failed,
+N known failures` and fails on a run that `known_failures.txt` does not list.
 
 | Variable | Default | Meaning |
 |---|---|---|
@@ -29,8 +27,6 @@ that are listed there still run and print `KNOWN-FAIL`.
 | `COVERAGE` | 0 | 1 builds with line, branch and cover-point counters and keeps one data file per passing run in `<BUILD_DIR>/coverage/` |
 | `STOP_ON_FAIL` | 0 | 1 starts no further run after the first failure, as the mutant runs do |
 
-Logs are written to `<BUILD_DIR>/<config>/logs/<test>.<seed>.log`.
-
 | Configuration | Flows | Cells | Delay classes | Buckets per zone |
 |---|---|---|---|---|
 | `default` | 16384 | 16384 | 4 | 4096 |
@@ -38,51 +34,52 @@ Logs are written to `<BUILD_DIR>/<config>/logs/<test>.<seed>.log`.
 | `flows_max` | 16384 | 2048 | 4 | 1024 |
 | `cells_max` | 1024 | 16384 | 2 | 4096 |
 
-A line of the list holds the configuration, the test, the seed and any
-plusargs. You can run one test by hand from the build folder:
+A line of a list holds the configuration, the test, the seed and any
+plusargs, and you can rerun it by hand
+(`build/verif/min/obj/tb +test=overload +seed=5`). Its log,
+`<BUILD_DIR>/<config>/logs/<test>.<seed>.log`, ends with `PASS <test> ...`
+or `FAIL <test> seed=<n> cycle=<c> ...`, or with an RTL assertion's `%Error`
+line, which the script then reports.
 
-```
-build/verif/min/obj/tb +test=overload +seed=5 +cycles=120000
-```
+## Runs outside CI
 
-A run ends with one line, `PASS <test> seed=<n> ...` or `FAIL <test>
-seed=<n> cycle=<c> ...` with the expected and the seen value, and a failing
-run exits non-zero. An assertion inside the RTL stops the simulator before
-the testbench can print its line, so the script then reports the first
-`%Error` line of the log instead.
+| Command | Lines | Limit per run |
+|---|---|---|
+| `make long` | `dv/tests/cases/long.txt`, `dv/tests/cases/params.txt` | 7,200 s |
+| `make loss` | `dv/tests/cases/loss_grid.txt` | 7,200 s |
+| `make walker-seeds` | `walker_contention` on the seed ranges of `dv/tests/cases/walker_seeds.txt` | 3,600 s |
 
-The acceptance runs are listed in `dv/tests/cases/long.txt`. Each of the 20
-acceptance seeds runs the `reset` test at the default size with three resets
-under traffic and 200,000 packets after the last one, and ten more seeds run
-200,000 packets of `all_classes` or `overload` without a reset. A reset
-seed sends about 305,000 packets in all. Seed 101, run alone with
-`dv/run_regress.sh` on the RTL before the calendar rewrite, had sent 280,000
-of them after 14 minutes of CPU time when the 7,200-second limit stopped it
-on a machine shared with other jobs, so a whole seed has not been timed yet.
-You run them apart from the regression, with `make long` or:
+Each of the 20 acceptance seeds of `long.txt` runs `reset` at the default
+size with three resets under traffic and 200,000 packets after the last one,
+and ten more seeds run 200,000 packets of `all_classes` or `overload`.
+`params.txt` runs 16 short lines on `flows_max` and `cells_max`, which put
+the flow and cell counts at opposite ends. `loss_grid.txt` runs every target
+ratio at every mix on `min` (2 delay classes) and `flows_max` (4 delay
+classes). `make walker-seeds` runs 1,000 seeds at the minimum build and 100
+at the default build, fewer with `WALKER_SEEDS_MAX`.
 
-```
-BUILD_DIR=build/verif/long RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/long.txt dv/tests/cases/params.txt
-```
+| Run | Result | RTL |
+|---|---|---|
+| `make long` | all 20 acceptance seeds, all 10 further seeds and all 16 lines of `params.txt` pass with 0 mismatches, at 1,026 s to 4,113 s a seed on a loaded machine (run in three parts with `dv/run_regress.sh`) | `866244d` |
 
-The loss-ratio grid of `dv/tests/cases/loss_grid.txt` runs every target
-ratio at every mix on the `min` (2 delay classes) and `flows_max` (4 delay
-classes) builds. Its last run took 89 minutes on two jobs of a shared 8-core
-machine, so `make loss` runs it apart from the regression. Set `JOBS` to
-limit the parallel runs.
-
-Two more configurations put `NUM_FLOWS` and `NUM_CELLS` at opposite ends, so
-that the sweep length follows the other parameter. Their runs are in
-`dv/tests/cases/params.txt`, which `make long` runs together with the
-acceptance list.
+`make long` has not run on later RTL. The README gives the results of
+`make loss` and `make walker-seeds`.
 
 ## Simulation speed
 
-Nearly all of a top-level run is spent evaluating the RTL. A `perf` profile
-of `all_classes` seed 1 and `overload` seed 5 on the `min` build split the
-time as follows.
+Builds without coverage are compiled at `-O2` (`OPT_FAST`, `OPT_GLOBAL`)
+instead of Verilator's `-Os`, at which GCC keeps the runtime's wide-vector
+helpers as calls. Coverage builds stay at `-Os`, because at `-O2` their
+larger code misses the instruction cache more often and runs slower, and so
+do mutant copies, because they are built more often than they run. These figures were measured with
+`dv/run_regress.sh` and `perf` on the RTL of `d8623c5` on a loaded machine.
 
-| Part | Plain build | Coverage build |
+| Measurement | `-Os` | `-O2` |
+|---|---|---|
+| CPU time of the 10 runs of `dv/tests/cases/speed.txt` without coverage, sum of two repeats | 413 s | 310 s |
+| CPU time of `min all_classes 1` of that list with coverage, two repeats | 31.7 s, 32.4 s | 41.0 s, 42.1 s |
+
+| Share of a run (`perf`, `min all_classes 1` and `min overload 5`) | Plain build | Coverage build |
 |---|---|---|
 | Head windows of `sqm_departure` | 44 % | 34 % |
 | `sqm_calendar` | 21 % | 35 % |
@@ -91,18 +88,6 @@ time as follows.
 | Assertion sampling and enable checks | 6 % | 7 % |
 | Event scheduler and other runtime | 11 % | 7 % |
 | Reference model, scoreboard, BFMs and test tasks | 4 % | 3 % |
-
-In a coverage build the branch counters of the calendar's per-word registers
-take the larger share.
-
-Builds without coverage are compiled at `-O2` (`OPT_FAST` and `OPT_GLOBAL`)
-instead of Verilator's `-Os`, at which GCC keeps the wide-vector helpers as
-calls. Over the runs of `dv/tests/cases/speed.txt` this cut the CPU time from
-413 s to 310 s with every log unchanged. Coverage builds, which `make test`
-uses, stay at `-Os`, because their code is about a quarter larger at `-O2`,
-misses the instruction cache more often and ran about a quarter slower
-(`all_classes` seed 1, 41 s against 32 s). Mutant copies also stay at `-Os`,
-because they are built far more often than they run.
 
 ## Plusargs
 
@@ -125,10 +110,8 @@ because they are built far more often than they run.
 | `+max_cycles=N` | longest run in cycles (4000000) |
 | `+trace` | print every transfer |
 | `+verbose` | print every APB access |
-| `+target=N` | `loss_ratio` target ratio, written to `TARGET_RATIO` as N x 256 (8 by default) |
-| `+mix_percent=N` | `loss_ratio` low-to-high offered mix in percent (100 by default) |
-| `+high_discards=N` | `loss_ratio` high-priority discards that close the window (4000) |
-| `+warmup_intervals=N` | `loss_ratio` load intervals before the window opens (3) |
+| `+target=N`, `+mix_percent=N` | `loss_ratio` target ratio, written to `TARGET_RATIO` as N x 256 (8), and low-to-high offered mix in percent (100) |
+| `+high_discards=N`, `+warmup_intervals=N` | `loss_ratio` high-priority discards that close the window (4000), and load intervals before it opens (3) |
 | `+no_share_check` | `loss_ratio` reports the flow-share error without failing on it |
 | `+verilator+rand+reset+2` | start from random flop values |
 
@@ -136,153 +119,131 @@ because they are built far more often than they run.
 
 | Test | What it does |
 |---|---|
-| `one_class` | One class. A hand-computed order of 17 packets on weights 1, 1/2 and 1/4 is checked directly, then random traffic with the MAC always ready. |
-| `all_classes` | Every class, random bucket shifts, delay bounds, inverse weights from 1/256 to 100000 (integer and with fraction bits), shares spanning 1 to 1000, bursty traffic and random MAC stalls. |
-| `random_init` | As `all_classes`, meant to run from random initial state. |
-| `overload` | Two-to-one offered load with a stalling MAC, a random threshold and target ratio, and discard backpressure, so that full and threshold pushouts and loss-weight loads happen. |
-| `invalid` | A third of the descriptors are invalid for each reason, with the discard stream stalled for long stretches. |
-| `reset` | Reset under traffic with the output streams stalled at random, register writes during the sweep, an enqueue in the first cycle after it together with either a waiting flow-table write or a register read whose access phase is that cycle, then traffic again. `+resets=N` repeats the reset. |
+| `one_class` | One class: a hand-computed order of 17 packets on weights 1, 1/2 and 1/4, then random traffic with the MAC always ready. |
+| `all_classes` | Every class with random bucket shifts, delay bounds and inverse weights from 1/256 to 100,000, shares spanning 1 to 1000, bursty traffic and random MAC stalls. |
+| `random_init` | As `all_classes`, run from random initial state. |
+| `overload` | Two-to-one load with a stalling MAC, a random threshold and target ratio and discard backpressure, so that full and threshold pushouts and loss-weight loads happen. |
+| `invalid` | A third of the descriptors invalid, for each reason, with the discard stream stalled for long stretches. |
+| `reset` | Resets under traffic with the output streams stalled at random and register writes during the sweep, each followed by an enqueue in the first cycle with a flow-table write or a register read (`+resets=N`). |
+| `reset_first_cycle` | Eight resets with packets buffered behind a held MAC, each followed in cycle 0 by a register access with a descriptor held valid, or by a flow-table access, which must complete in the cycles that the specification gives. |
 | `due_wrap` | The cycle counter is written near 2^32, near 2^31 and at random while packets wait, so that due times wrap and EDD keys clamp. |
-| `config_change` | Delay bounds are changed under traffic with the fabric held off for ten cycles on each side, because their timing against an enqueue is free. Weights are rewritten under traffic, classes are changed on drained flows and tried on busy ones, where the refusal must match the model, and drained flows are disabled and enabled again. |
-| `full_mark` | Occupancy is brought exactly to the full mark, jumbos are sent on top until the discard credits run out, and the buffer is then filled exactly so that the next descriptor waits. |
-| `epoch_wrap` | A flow empties its class, the class restarts 65535 more times until its epoch wraps, and the flow's previous finish is used again, which a hand-computed order checks. |
-| `registers` | Reset values, read-back, every kind of refused write, and the sticky `ERROR` bit. |
+| `config_change` | Delay bounds and weights rewritten under traffic, class changes on drained and busy flows (refused on busy ones), and flows disabled and enabled again. |
+| `class_move` | An idle flow moves class, refills within one bucket, and is disabled and enabled again. |
+| `bound_change` | A delay bound written while its class holds packets, which keeps the due time of its oldest admission as its key. |
+| `full_mark` | Occupancy brought exactly to the full mark, jumbos sent on top until the discard credits run out, then the buffer filled exactly so that the next descriptor waits. |
+| `full_mark_jumbo` | A jumbo frame on top of occupancy just below, at and just above the full mark. |
+| `mark_recovers` | The buffer exactly at the mark, then departures in every slot carry occupancy above the mark and back. |
+| `epoch_wrap` | After its flow empties it, a class restarts 65,535 more times until its epoch wraps, and the flow's previous finish is used again, against a hand-computed order. |
+| `restart_prev_finish` | A flow that emptied its class 4,095 times must start level with a fresh flow. |
+| `registers` | Reset values, read-back, each kind of refused write, and the sticky `ERROR` bit. |
 | `unmapped_read` | Reads of unmapped addresses. |
-| `load_read` | Two-to-one overload for four load-meter intervals. At each meter load and each loss-weight load one read of the loaded register (`METER[c]`, or `LOSS_WEIGHT` and `DISCARD_COUNT` in turn) is placed so that its setup phase is the phase B before the load slot, or in the second half of the run the phase A of that slot. The read must complete in the cycle after its setup phase, the scoreboard checks its value, and at least one load must change the value read. |
-| `loss_ratio` | Two-to-one overload of fixed 160-byte packets at one target ratio and low-to-high mix (see Loss accuracy). |
-| `fairness` | 64 flows of class 0 with inverse weights from about 0.75 to 1,250 (ratio 1:1000, with fraction bits), the smallest bucket shift that takes the slowest flow, largest packets from 64 to 9216 bytes, a paced MAC with short stalls. Each flow is kept backlogged and the fairness check runs on every removal. `+packets=N` sets the number of removals. |
-| `fairness_bucket_order` | Flow X at inverse weight 100,000 sets the bucket width, and flows I and J at 1/16384 of that width each fill three buckets with 640-byte packets and three with 64-byte packets, in opposite order. The fairness check runs on every removal. |
-| `rate_pushout` | One 64-byte descriptor offered in every cycle over 16 or 32 flows in every class, the MAC paced at 100 Gb/s. After the buffer has filled behind a held MAC, enqueue transfers, departures and pushouts are counted over 100,000 cycles. |
-| `restart_arrival` | A lone packet of flow A and then a packet of flow B at gaps of 0 to 11 cycles, so that B's admission meets the departure that empties the class, falls one slot before it, or after it. |
-| `empty_class_discard` | The buffer is filled to the full mark with two classes, then one packet is sent into an empty class, so that a full discard falls due in its admission slot. |
-| `pushout_restart` | Flow A alone in class 0 with the buffer at the mark, then one cell over the mark and flow B's first packet at gaps of 0 to 5 cycles before or after it, so that a pushout empties the class just before B arrives or finds B not yet visible. |
-| `bucket_halves` | Twelve flows fill the head window from bucket 0 of class 0, then eight flows go to each half of bucket 1, alternating and upper first, with falling finish times in the upper half. The class-0 departures must be bucket 0, the lower half and the upper half, each in arrival order. |
-| `register_header` | Reads every register at the address that `sw/sqm_regs.h` gives, during the sweep, and checks its reset value. A write and a read back then check each access type of the header: read-only registers refuse the write and set `ERROR`, read-write registers take a write of every bit of the header's field masks and read it back, and `STATUS.ERROR` clears on a write of one. After the sweep, flow entries read as the header's reset value, and three entries are written through its field macros, read back, decoded and given traffic. The testbench's own addresses and the model's discard reasons are compared with the header too. |
-| `reset_first_cycle` | Resets under traffic, eight by default (`+resets=N`). Before each reset the MAC is held until packets are buffered behind the transmit queue, and the discard stream is held at random. Each reset is followed by an access whose setup phase is cycle 0: a `CTRL` write or a `THRESHOLD` read, each with a descriptor held valid from cycle 0, or a flow-table write or read. A register access must complete in cycle 1, a flow-table access in cycle `INIT_CYCLES + 3`, and the descriptor must transfer in cycle `INIT_CYCLES`. |
-| `lone_flow_pushout` | One flow of 64-byte packets fills the buffer above the mark, then the MAC takes 148.8 Mpps with stalls of 1 to 8 cycles, so that pushouts fall between departures of the flow. It prints removals per slot and how many pushouts fell between two departures in consecutive slots. |
-| `halves_drain` | Class 0 at buckets of 256 bytes holds more flows in bucket 0 than the head window's 8 entries, and behind them flows in both halves of bucket 1, each upper-half flow inserted before its lower-half partner. Every flow sends four packets, so restamps spread over later buckets and halves. The MAC then drains the class, and the first packets of the lower half must all leave before any of the upper half. |
-| `halves_one_empty` | In 24 rounds, 0 to 12 flows in bucket 0, then 1 to 3 flows in the lower half and one flow in the upper half of bucket 1. The lower half empties by departures, or in the later rounds by restamps out of the bucket, and the upper-half flow must still leave. |
-| `window_insert_behind` | 24 to 39 flows of class 0 with inverse weights from 1/4 to 16, on-off arrivals at 110 % load and short MAC stalls, so that new heads and restamps land behind the head window's last entry while the walker searches beyond it. `a_walker_frontier` checks the walker state against which each such insert is placed. |
-| `bucket_clear_search` | 32 to 63 flows of class 0, one packet at a time each in a bucket of its own, at 90 % load with the MAC always ready, so that removals clear buckets while the walker searches. It aims at `cp_search_clear_race`, which a coverage run at the minimum size did not reach. |
-| `walker_contention` | Every class holds 16 to 47 flows (the last class 4 to 19) of 64-byte packets, each packet one to six buckets after the one before, and the last class also holds one to four flows of which many packets fit in one bucket half. The last class has a delay bound of 0 and the others one random bound below 64. The load is 300 % and the MAC, unpaced, stalls for up to 20 cycles on 100 draws per 1000 cycles, so the buffer fills and pushouts start while the classes compete for the walker's one fetch and one search per slot. Seed 221 at the minimum size places a stamp before a late restamp that the walker lists next (`cp_stamp_before_late_lister`). |
-| `walker_starved` | Every class holds 12 to 31 spread flows of 64-byte packets, each packet 1 to S buckets after the one before, where S is drawn from 4 to 31 and capped by the largest inverse weight that passes the check (7 buckets at 1,024 buckets per zone), and one or two dense flows whose packets stay in one bucket half. Each class draws its delay bound from 0, below 64, 64 to 319 or 1,024 to 5,119 cycles. The load is 300 % and the MAC, unpaced, stalls for up to 20 cycles on 100 draws per 1000 cycles (400 in the line of the default build, whose larger buffer fills only then), so pushouts fill the slots that the MAC leaves and the classes take turns at the walker's one search per slot while dense heads restamp into their own half. `+spread=N`, `+dense=N`, `+step_max=N` and `+shift=N` override the draws. It aims at a class whose window shrinks while its search for the flows behind it is still pending, which `a_walker_frontier` and `a_head_present` would report. |
-| `own_tail_refill` | One flow alone in class 0 at buckets of 64 bytes, 600 packets of 64 to 127 bytes spaced two to five cycles apart with the MAC always ready, so that a packet is often admitted in the slot that sends the one before. That departure empties the flow and its class, and the new stamp lands in the list that the flow has just left, whose bucket last still names the flow. The test fails if this never happens. |
-| `flow_table_load` | 64-byte packets at 400 % load fill the buffer behind a held MAC, which then runs at line rate. Every 1,000 cycles a flow-table read or write is made, and the writes alternate enabled flows between their weight and half of it. Every access must complete within the bound of section Handshakes, and the test prints the waits and the enqueue rate, which must stay at one per slot. |
-| `flow_table_first_cycle` | A flow-table write and then a read with their access phase in the first cycle after the sweep, each with an enqueue transfer in that cycle. Then a reset is released so that a `CTRL` write has its access phase in cycle 0, with a descriptor offered from cycle 1 that must transfer in cycle `INIT_CYCLES` and a flow-table read that must complete in cycle `INIT_CYCLES + 3`. |
-| `waiting_weight_change`, `waiting_class_change`, `waiting_disable` | With the buffer exactly full behind a held MAC and buffer manager, a descriptor of the flow waits for more than eight slots when its weight, class or enable is written. The class change and the disable must be refused with `PSLVERR` and `ERROR`, the weight change accepted. Then six rounds place the write's completion in cycle w = S(j) + 1 and the flow's transfer in cycle w - 5 to w. Transfers up to w - 3 keep the old entry and make a class change or disable refused, and later ones take the new entry (a class change or a discard as `DISABLED_FLOW`). A transfer from w - 4 on is admitted in slot j + 2 or later, so its stamp takes the new weight, which orders the flow behind a rival flow. |
-| `zone_hold` | Class 0 at a bucket shift of 20 holds Y (inverse weight 100,000 at 4,096 buckets per zone, scaled with the zone, and jumbo packets), whose head lies in zone 1, and A, the last flow of zone 0, near its end. A leaves in slot k_A and a 64-byte packet of the idle flow S is admitted in slot k_S, so that S is stamped into zone 0 while Y is the only visible flow. Twelve rounds vary the gap k_S - k_A from -1 to 3 and what meets the case: a departure in slot k_S + 1, a full pushout in step 3 of slot k_S or of slot k_S + 1, and a threshold discard. The fairness check runs on every removal, with each period starting at the admission. The rounds also expect the class to be held while S is not yet visible (design review R30), which the specification and the RTL do not do yet, so the test fails on its fairness check and is a known failure. |
-| `weight_backlog` | Four flows of class 0 with inverse weights 256, 256, 512 and 768 are kept backlogged behind a MAC at line rate. The first flow, 200 packets deep, is written to 1024 and then to 128. Its share of the transmitted bytes over 800 transmits before the writes and after each must lie within 0.03 of its 1/w over the sum of 1/w of the four flows. Then 20 writes land at random while the flow holds one or two packets. Six rounds place the removal of its head in slot j to j + 3 around a write that completes in S(j) + 1, eight rounds place the transfer of a descriptor of the idle flow in cycle w - 7 to w, and a last write lands while the buffer is held full with packets of the flow buffered and one waiting. Each round checks against a rival flow that the stamp took the new weight exactly when it was computed in slot j + 2 or later. |
-| `weight_unfetched` | One flow of class 0 holds four packets in bucket 1 behind the first packets of 8, 12 or 16 rival flows, so that its entry is not in the head window, while a held MAC keeps every transmit credit. The MAC is then released, so that the class drains one packet per slot, and a weight write to the flow (to 64, 1024 or the largest weight that passes the check) completes in the second cycle of a slot from 4 slots before the release to past the flow's first removal, one slot later in each round. The write therefore falls before, in and after the slot of the walker's fetch of the flow, and before and after its first restamp. The scoreboard checks every stamp of the flow against the model, which applies the new weight from slot j + `WEIGHT_LATENCY` on. The test fails unless the first removal falls before slot j + 1 in some rounds, in slot j + 1 or j + 2 in others, and later in the rest. A last phase sends random traffic of the flow and 16 rivals at 105 % load, with the flow's weight rewritten 40 times. |
-
-## Register header
-
-`dv/tb/sqm_regs_dpi.c` includes `sw/sqm_regs.h` and gives the testbench the
-header's addresses, access types, reset values, field masks, flow-entry macros
-and discard reasons through DPI-C. `dv/run_regress.sh` compiles it into every
-build of the testbench, so the regression, coverage, mutant, `make long` and
-`make loss` builds all carry it. The `register_header` test reads the block
-through it, and a change to the header that the RTL does not follow fails that
-test.
+| `register_header` | Every register at the address, reset value, access type and field masks of `sw/sqm_regs.h`, flow entries through its macros, and its discard reasons against the model's. |
+| `load_read` | Under overload, a read of `METER[c]`, `LOSS_WEIGHT` or `DISCARD_COUNT` placed just before or at each load slot, which must complete in one cycle with the model's value. |
+| `loss_ratio` | Two-to-one overload at one target ratio and mix (see Loss accuracy). |
+| `fairness` | 64 flows of class 0 with inverse weights spanning 1:1000 and packets of 64 to 9,216 bytes, kept backlogged behind a paced MAC. The fairness check runs on every removal (`+packets=N` removals). |
+| `fairness_bucket_order` | Two fast flows fill three buckets each with 640-byte and three with 64-byte packets in opposite order, under the bucket width set by a flow at 100,000. |
+| `rate_pushout` | A 64-byte descriptor offered every cycle in every class with the MAC at 100 Gb/s. Enqueues, departures and pushouts are counted over 100,000 cycles with the buffer full. |
+| `lone_flow_rate` | One backlogged flow with an enqueue every two cycles and the MAC always ready, departures counted over 20,000 cycles. |
+| `lone_flow_pushout` | One flow above the mark with the MAC at 148.8 Mpps and short stalls. It prints removals per slot and pushouts between departures of consecutive slots. |
+| `one_flow_per_bucket` | Flows in buckets of their own in every class, at one removal per slot. |
+| `many_flows_bucket` | Many flows and their restamps in one bucket, with the MAC always ready. |
+| `same_packet` | A full discard due as a low-priority packet enters an empty class, then departures and pushouts back to back as held streams are released a few cycles apart. |
+| `no_low_packet` | Full and threshold discards that want low priority while no low-priority packet is buffered. |
+| `invalid_last_credit` | The last discard credit goes to an invalid descriptor and not to a pushout that is due. |
+| `empty_class_discard` | The buffer at the full mark, then one packet into an empty class, so that a full discard falls due in its admission slot. |
+| `restart_arrival` | A lone packet of flow A, then flow B at gaps of 0 to 11 cycles around the departure that empties the class. |
+| `pushout_restart` | Flow A alone at the mark, then one cell over it and flow B's first packet at gaps of -5 to 5 cycles, so that a pushout empties the class around B's arrival. |
+| `bucket_halves` | Flows in both halves of bucket 1 behind a full window, with falling finish times in the upper half. Class 0 must leave by bucket, then half, then arrival. |
+| `halves_drain` | More flows in bucket 0 than the window's 8 entries and flows in both halves of bucket 1, four packets each. The first packets of the lower half must all leave before any of the upper half. |
+| `halves_one_empty` | 24 rounds in which the lower half of bucket 1 empties by departures or restamps, and the upper-half flow must still leave. |
+| `window_insert_behind` | 24 to 39 flows at 110 % on-off load, so that new heads and restamps land behind the head window's last entry while the walker searches beyond it (`a_walker_frontier`). |
+| `bucket_clear_search` | 32 to 63 flows, each alone in its bucket, at 90 % load, so that removals clear buckets while the walker searches. It aims at `cp_search_clear_race`, which cannot occur at the top level (`dv/coverage/known_shortfalls.txt`). |
+| `walker_contention` | Every class full of 64-byte flows at 300 % load with frequent MAC stalls, so that pushouts start while the classes compete for the walker's one fetch and one search per slot. Seed 221 at the minimum size reaches `cp_stamp_before_late_lister`. |
+| `walker_starved` | As `walker_contention` with spread and dense flows and random delay bounds, aimed at a window that shrinks while its search is pending (`+spread=N`, `+dense=N`, `+step_max=N`, `+shift=N`). |
+| `own_tail_refill` | One flow alone in class 0 whose new packet is stamped into the list it has just left, which must happen at least once. |
+| `flow_table_load` | A flow-table access every 1,000 cycles at 400 % load. Each must complete within the bound of section Handshakes while enqueues stay at one per slot. |
+| `flow_table_first_cycle` | Flow-table accesses in the first cycle after the sweep with an enqueue in that cycle, then a `CTRL` write in cycle 0 after a reset with a descriptor and a flow-table read behind it. |
+| `waiting_weight_change`, `waiting_class_change`, `waiting_disable` | A weight, class or enable write while a descriptor of the flow waits, where the class change and the disable are refused. Six rounds then place the transfer from w - 5 to w around the write's completion w, which decides whether the descriptor takes the old or the new entry. |
+| `weight_backlog` | A backlogged flow's weight written from 256 to 1024 and then 128. Its byte share over 800 transmits must lie within 0.03 of its weight share, and rounds around the write check the slot from which stamps use the new weight. |
+| `weight_unfetched` | Weight writes to a flow whose packets wait outside the head window, placed in every slot around the walker's fetch and its first restamp, then 40 writes under random traffic. |
+| `zone_hold` | A new flow stamped into zone 0 while the only visible flow lies in zone 1, in twelve rounds. It expects the class to be held while the new flow is not yet visible (design review R30), which the specification and the RTL do not do, so it is a known failure. |
+| `shift_after_disable` | A bucket shift may be lowered only once its class has no enabled flow left (in `mutant_tests.txt`). |
 
 ## Checks
 
 The scoreboard checks, on every cycle:
 
 - every transmit and discard against the model (handle, length, flow, class
-  and reason);
-- every APB write's `PSLVERR` and every read's data against the model, where
-  counters and status may read as at the end of either of the two slots that
-  the specification allows;
-- handle conservation, so that every accepted handle comes back exactly once;
-- per-flow order, where a packet may leave on one stream before an older
-  packet of its flow that waits on the other stream, but never on the same
-  stream;
-- the valid/ready rules of the three streams and of APB (as concurrent
-  assertions), quiet outputs during reset and during the initialization
-  sweep, and the conditions under which `o_enq_ready` may be high;
-- that a register access completes in its first access-phase cycle, and a
-  flow-table access in cycle a + 3 or a + 4, whichever is the second cycle of
-  a slot, or in cycle `INIT_CYCLES + 3` when its access phase began during
-  the sweep;
-- that no entry is offered before S(k) + 4 of the slot k that decided it, and
-  that an entry with nothing ahead of it is offered within 1000 cycles even
-  while ready is held low;
-- CNT between -max(LW, 1.0) and LW after every slot, in the model, and the
-  CNT and LW registers against the model on every read.
+  and reason), and every `PSLVERR` and read data, where counters and status
+  may read as at the end of either of the two slots that the specification
+  allows;
+- handle conservation, so that every accepted handle comes back once;
+- per-flow order on each stream (a packet may overtake an older packet of
+  its flow that waits on the other stream);
+- the valid/ready rules of the three streams and of APB as concurrent
+  assertions, quiet outputs during reset and the initialization sweep, and
+  when `o_enq_ready` may be high;
+- the completion cycle of every register and flow-table access, as section
+  Handshakes of `doc/interface.rst` gives;
+- that no entry is offered before S(k) + 4 of the slot k that decided it,
+  and that an entry with nothing ahead of it is offered within 1000 cycles;
+- CNT between -max(LW, 1.0) and LW after every slot in the model, and CNT
+  and LW against the model on every read.
+
+A watchdog fails a run in which nothing moves for 50000 cycles while work is
+pending. At the end of each test the block drains, and every status register
+and counter is read and checked. `dv/tb/sqm_regs_dpi.c` passes the addresses,
+fields and reasons of `sw/sqm_regs.h` to the testbench through DPI-C, so a
+header change that the RTL does not follow fails `register_header`.
 
 ## Fairness check
 
-The fairness tests watch the enqueue, transmit and discard ports of the flows
-of one class. Each flow's backlog is the number of its valid descriptors taken
-in and not yet sent or pushed out. For every pair of flows that are both
-backlogged, the check keeps the difference of their normalized service
-(bytes times inverse weight, in 1/256 virtual byte, with a pushout counted as
-service) and its smallest and largest value since their common backlog began.
-On every removal of either flow it checks every interval that ends there:
+The fairness tests watch the ports of the flows of one class. For every pair
+of backlogged flows the check keeps the difference of their normalized
+service (bytes times inverse weight, in 1/256 virtual byte, a pushout counted
+as service), and on every removal of either flow it checks every interval
+that ends there:
 
     |bytes_i * w_i - bytes_j * w_j| <= Lmax_i * w_i + Lmax_j * w_j + 2^K
 
 Lmax is the largest packet of the flow taken in so far and 2^K the bucket
-width of the class. A run fails when any interval breaks the bound, and it
-prints the number of checks, the largest excess over the bound and the pair
-and interval where it occurred.
-
-The ports show a backlog for a descriptor that waits for admission and for an
-entry in the transmit queue, so a flow can run dry inside the block while its
-port count is above zero. The check therefore also ends a flow's backlog when
-the model holds no packet of it, and starts it again at the flow's next
-removal. A flow that becomes backlogged starts its periods at its first
-removal, except at the start of a test, where every flow is filled behind a
-held MAC and all periods start together. The tests keep each flow at a
-backlog target and hold the MAC while a flow runs low, so these restarts are
-rare, and the count is printed.
-
-`zone_hold` starts the period of a flow in the slot that admits its first
-packet instead, because the fault it aims at makes a new flow wait before its
-first removal. A removal that was decided before that slot but has not yet
-passed the port is then counted as service already given.
-
-A watchdog fails a run in which nothing moves for 50000 cycles while work is
-pending. At the end of each test the traffic stops, the block drains, and
-every status register and counter is read and checked.
+width of the class. A failing run prints the largest excess, the pair and
+the interval. Because a descriptor that waits for admission or sits in the
+transmit queue still counts as backlog at the ports, a flow's backlog also
+ends when the model holds no packet of it, and restarts at its next removal.
+These restarts are counted and printed. `zone_hold` starts a flow's period
+in the slot that admits its first packet, and counts a removal decided
+before then but not yet at the port as service already given.
 
 ## Loss accuracy
 
 `loss_ratio` offers fixed 160-byte packets at 200 % of what the MAC takes
-(0.36 descriptors per cycle, below the limit of one every two cycles). Every
-class has three flows at rates 1:2:4 with inverse weights 1024, 512 and 256
-(in 1/256 units), delay class d carries d + 1 parts of its loss priority's
-load, and the mix sets the low-priority load over the high-priority load. The
-MAC is paced at 100 Gb/s without stalls and the buffer manager is always
-ready.
-
-After each loss weight load the test reads `LOSS_WEIGHT` and every `METER`
-over APB. The weight must equal the model's bit for bit and lie within 2^-10
-of TR / 256 x SL / SH computed in double precision from the meters read. The
-measurement window opens at the third load, once the buffer is full and the
-meters have settled, and closes at the 4,000th high-priority pushout. The
-checker `dv/tb/sqm_loss_checker.svh` counts offered packets (enqueue
-transfers) and pushouts per class and per flow in the window, and the test
-then checks:
+(0.36 descriptors per cycle). Every class has three flows at rates 1:2:4
+(inverse weights 1024, 512 and 256 in 1/256 units), delay class d carries
+d + 1 parts of its loss priority's load, and the mix sets the low-priority
+over the high-priority load. The MAC is paced at 100 Gb/s without stalls.
+After each loss weight load the test reads `LOSS_WEIGHT` and every `METER`.
+The window opens at the third load and closes at the 4,000th high-priority
+pushout, and `dv/tb/sqm_loss_checker.svh` counts offered packets and
+pushouts per class and per flow in it.
 
 | Check | Limit |
 |---|---|
 | Low-priority loss rate over high-priority loss rate | within 5 % of the target |
 | Largest over smallest loss rate among the classes of one loss priority | at most 1.10 |
-| Discard share of a flow in its class over its offered share, for every flow with 200 or more pushouts | within 5 % of 1 |
-| `LOSS_WEIGHT` at every load | equal to the model's and within 2^-10 of double precision |
+| Discard share of a flow in its class over its offered share, every flow with 200 or more pushouts | within 5 % of 1 |
+| `LOSS_WEIGHT` at every load | equal to the model's, and within 2^-10 of TR / 256 x SL / SH in double precision from the meters read |
 
-With a mix m below 1, the ratio cannot exceed 2 / (1 - m) at two-to-one
-overload, because even losing every low-priority packet leaves half of the
-offered load to discard. A point whose target lies at or above that bound is
-reported as `unreachable` and its ratio does not fail the run. The other three
-checks apply at every point. Each run prints one `LOSS` line with the
-results before its verdict.
+With a mix m below 1 the ratio cannot exceed 2 / (1 - m) at two-to-one
+overload, so a point whose target lies at or above that bound is reported as
+`unreachable` and its ratio does not fail the run. The other checks apply at
+every point. Each run prints one `LOSS` line before its verdict.
 
 ## Unit tests
 
-`make test` also runs the unit testbenches that the `Makefile` lists in
-`UNIT_TESTS`. Each one prints its progress and ends with `N passed, N failed`.
+`make test` also runs the unit testbenches listed in `UNIT_TESTS` of the
+`Makefile`. Each prints its progress and ends with its passed and failed
+count.
 
 | Unit | Command | Runs |
 |---|---|---|
@@ -291,152 +252,100 @@ results before its verdict.
 | loss calibration | `make -C dv/unit/loss_calib test` | `dv/tests/cases/loss_calib_seeds.txt` |
 | conservation assertions | `formal/conservation/run_sim.sh` | `dv/tests/cases/conservation_seeds.txt` |
 
-The calendar and departure runners take another case list as their argument.
-The mutant rows of these two units run shorter lists of one configuration
-each, `dv/tests/cases/calendar_mutant.txt` (2 classes, 1,024 buckets per
-zone) and `dv/tests/cases/departure_mutant.txt` (8 classes, 1,024 buckets per
-zone), so that each mutant builds one configuration instead of four or two.
+The calendar and departure runners take another list as their argument. The
+mutant rows run `calendar_mutant.txt` (2 classes, 1,024 buckets per zone)
+and `departure_mutant.txt` (8 classes, 1,024 buckets per zone), so that a
+mutant builds one configuration.
 
-The departure testbench (`dv/unit/departure/tb_departure.sv`) connects
-`sqm_departure` to the real `sqm_queue_mem`, `sqm_calendar` and
-`sqm_virtual_time` as `sqm_top` does. It plays the admission unit itself: it
-presents one candidate per slot with its class, due time and product, asks
-for pushouts of a chosen class, stalls the transmit stream and writes the
-cycle counter. Its own model (`departure_model_pkg.sv`), written from the
-Finish times, Visible flows, Calendar order and Earliest due date sections of
-`doc/interface.rst`, steps every slot. In every slot the testbench compares the
-visible heads, the transmit credit and the departure decision with the model,
-and it compares every transmit and pushout with the packet the model removed.
-Every inverse weight is a multiple of a sixteenth of the bucket width and every
-length but one group of `class_restart` a multiple of 16 bytes, so finish times
-stay in the lower half of their buckets and the half order never decides a
-choice. Each case prints how often the model had to use the half order, and
-every case but `bucket_halves` fails when that count is not 0. These cases
-therefore pass with one list per bucket and with two.
-
-A line of the list gives the classes, the buckets per zone, the case and the
-seed. The script builds each configuration once and runs one simulation per
-line (`build/departure/unit/8x1024/sim +case=lone_flow +seed=1`). A failing
-line that `dv/tests/cases/known_failures.txt` lists as `departure-8x1024
-lone_flow 1 reason` prints `KNOWN-FAIL` and does not fail the run.
-
-Bucket numbers below are those of the build with 1,024 buckets per zone. The
-build with 4,096 uses four times the inverse weights, so every finish time
-lies at four times the bucket number and the zones are crossed at the same
-points.
+The departure testbench connects `sqm_departure` to the real
+`sqm_queue_mem`, `sqm_calendar` and `sqm_virtual_time` and plays the
+admission unit. Its own model (`departure_model_pkg.sv`), written from
+sections Finish times, Visible flows, Calendar order and Earliest due date of
+`doc/interface.rst`, is compared with the visible heads, the transmit credit
+and the decision in every slot, and with every transmit and pushout. Inverse
+weights are multiples of a sixteenth of the bucket width and lengths
+multiples of 16 bytes (but one group of `class_restart`), so every case but
+`bucket_halves` fails when the half order decides a choice. A case also fails
+when it does not reach what it aims at, or when it claims one removal per
+slot and measures fewer. A line gives the classes, buckets per zone, case
+and seed (`build/departure/unit/8x1024/sim +case=lone_flow +seed=1`), and
+`known_failures.txt` lists a line as `departure-8x1024 lone_flow 1 reason`.
+Bucket numbers below are those of 1,024 buckets per zone. The build with
+4,096 uses four times the inverse weights, so the zones are crossed at the
+same points.
 
 | Case | What it does |
 |---|---|
-| `frontier_full` | Twelve flows in one class behind a held MAC, then a new flow placed at each of the first ten positions in turn, so that the window's last entry falls out and the walker resumes. |
-| `frontier_tail` | New flows appended to a bucket whose last flow the window holds: in the middle of the window, as its only entry, as the last entry of a full window, behind three flows of one bucket, in a full window that later inserts push the appended flow out of, and while one flow leaves per slot. |
-| `frontier_flight` | 24 backlogged flows ten buckets apart leave one per slot while new flows land 40 to 100 buckets ahead, around the end of the window and the walker's fetches. |
-| `frontier_empty` | Inserts into an empty class, beside a busy class, at gaps of 0 to 7 slots behind a lone packet, and right after the class empties. |
-| `masked_search` | One flow per bucket in 40 buckets, three rounds, at one removal per slot. |
-| `lone_flow` | One flow of 64-byte packets at one removal per slot, queued, fed one packet per slot, and shared between departures and pushouts. |
-| `restamp_insert` | A removal with a restamp in every slot, with a new flow inserted in the same slot, first in another class, then in the same class. |
-| `edd_wrap` | Heads with due times across 2^32, and random traffic while the counter wraps. |
+| `frontier_full` | A new flow placed at each of the first ten positions of a full window, so that the last entry falls out and the walker resumes. |
+| `frontier_tail` | New flows appended to a bucket whose last flow the window holds, at several positions of the window and while one flow leaves per slot. |
+| `frontier_flight` | Flows leave one per slot while new flows land 40 to 100 buckets ahead, around the end of the window and the walker's fetches. |
+| `frontier_empty` | Inserts into an empty class, beside a busy class, behind a lone packet and right after the class empties. |
+| `masked_search` | One flow per bucket in 40 buckets at one removal per slot. |
+| `lone_flow` | One flow of 64-byte packets at one removal per slot, shared between departures and pushouts. |
+| `restamp_insert` | A restamp in every slot with a new flow inserted in the same slot, in another class and in the same class. |
+| `edd_wrap` | Heads with due times across 2^32, and traffic while the counter wraps. |
 | `edd_clamp` | Heads beyond both clamps and at 2^31, so that tied keys go to the lowest class. |
-| `edd_overdue` | Heads left waiting 2^30 + 5000 cycles, then more than 2^31, against a fresh head. |
-| `zone_other` | Pushouts move the virtual time to bucket 500, then two flows are stamped into the other zone while the current zone holds a flow. |
-| `zone_flip` | Random traffic with steps of 200 to 576 buckets, stalls and pushouts, so that the zone flips many times. |
-| `class_restart` | A class that ends in zone 1 restarts, a second flow arrives 0 to 5 slots behind a lone packet, and a flow refills within one bucket of the virtual time so that its previous finish is used. |
-| `bucket_halves` | Two flows in the upper half of a bucket and then two in its lower half, behind a full window and in the window, then random lengths of 64 to 207 bytes so that flows share buckets and halves. It fails with one list per bucket and is listed in `known_failures.txt`. |
-| `lister_half` | Behind a full window, a departure and a pushout restamp their flow into the bucket half that the walker lists next, once behind one flow of that half and once behind two. Then a pushout's late restamp becomes the walker's lister, and in the next slot a new flow is stamped before it and a second pushout restamps its flow behind it. The testbench counts, from the walker state, second inserts of a slot that land in the lister's half (at least 4, 1 of them behind a late lister) and stamps that go before a late lister (at least 1). |
+| `edd_overdue` | Heads left waiting 2^30 + 5000 cycles and more than 2^31 against a fresh head. |
+| `zone_other` | Two flows stamped into the other zone while the current zone holds a flow. |
+| `zone_flip` | Random traffic with steps of 200 to 576 buckets, so that the zone flips many times. |
+| `class_restart` | Restarts from zone 1, a second flow 0 to 5 slots behind a lone packet, and a refill from the previous finish. |
+| `bucket_halves` | Flows in both halves of a bucket, then random lengths of 64 to 207 bytes. It needs at least 10 choices that the half order decides. |
+| `lister_half` | Second inserts of a slot into the half that the walker lists next (at least 4, one of them behind a late lister) and stamps before a late lister. |
 | `random` | Random traffic over every class with random bucket shifts, due times, MAC stalls and pushouts. |
-
-The 39 runs of the list take about 10 seconds. The two Verilator builds
-before them took 4 minutes on three shared cores.
-
-A case that does not reach what it aims at (for example fewer inserts before
-the end of a full window than it asks for) fails, and a case that claims one
-removal per slot fails when the measured slots hold fewer.
 
 ## Gate-level test
 
 `make gate` runs `dv/gate/tb_gate.sv` in Icarus on the netlist of
 `make synth BUILD=min`, with the ASAP7 cell models `*RVT*.v` and `empty.v`
 from `$FLOW_HOME/platforms/asap7/verilog/stdcell`. It runs synthesis first
-when `build/synth/sqm_top_min` holds no netlist. Synthesis fails on negative
-slack only after it has written the netlist, so the target then goes on with
-that netlist and stops only when none was written. A netlist that exists is
-used as it is, so remove the folder after you change the RTL. Another netlist
-runs with `make gate GATE_NETLIST=... GATE_RAM_PORTS=...`, and `GATE_MODELS`
-can name simulation models of further cells, such as RAM macros. The target
-fails when the netlist or a cell model is missing, the compile fails, or the
-run does not end with `PASS gate`.
+when `build/synth/sqm_top_min` holds no netlist, and also goes on when
+synthesis wrote its netlist and then failed on negative slack. An existing
+netlist is used as it is, so remove the folder after you change the RTL.
+`GATE_NETLIST` and `GATE_RAM_PORTS` name another netlist, and `GATE_MODELS`
+further cell models such as RAM macros. The target fails when a netlist or
+model is missing, the compile fails, or the run does not end with
+`PASS gate`.
 
-The RAM wrappers are black boxes in the netlist. `dv/gate/run.sh` gives each
-one the model `dv/gate/sqm_gate_ram.sv`, sized from the port list that
-synthesis writes beside the netlist (`ram_blackboxes.v`). The model returns
-the word one cycle after the read, returns the old word when the same word is
-written in that cycle, and holds its read data while no read is requested. A
-write with an unknown enable or address makes every word that it could reach
-unknown.
-
-Every flip-flop and RAM word starts unknown, because the cell models and the
-RAM model have no initial values. The testbench holds `i_rst_n` low for eight
-cycles and checks in the middle of every cycle:
+`dv/gate/run.sh` gives every RAM black box the model
+`dv/gate/sqm_gate_ram.sv`, sized from `ram_blackboxes.v` beside the netlist.
+It reads with one cycle of latency, returns the old word when the word is
+written in that cycle, holds its read data between reads, and makes unknown
+every word that a write with an unknown enable or address could reach. Every
+flip-flop and RAM word starts unknown. The testbench holds `i_rst_n` low for
+eight cycles and checks in the middle of every cycle:
 
 | Check | When |
 |---|---|
-| `o_enq_ready`, `o_tx_valid`, `o_disc_valid`, `o_pready` and `o_pslverr` are 0 or 1 | from the first rising edge with `i_rst_n` low to the end of the run |
+| `o_enq_ready`, `o_tx_valid`, `o_disc_valid`, `o_pready` and `o_pslverr` are 0 or 1 | from the first rising edge with `i_rst_n` low |
 | `o_enq_ready`, `o_tx_valid`, `o_disc_valid` and `o_pready` are low | while `i_rst_n` is low |
 | `o_enq_ready`, `o_tx_valid` and `o_disc_valid` are low | cycles 0 to `INIT_CYCLES` - 1 |
 | the payload of a stream is known while its valid is high, and `o_prdata` when a read completes | always |
-| a register access completes in its first access-phase cycle, a flow-table access as section Handshakes of `doc/interface.rst` gives | every access |
+| an access completes in the cycle that section Handshakes of `doc/interface.rst` gives | every access |
 
-The test reads `ID` and `STATUS` during the sweep and `STATUS` and `PARAMS`
-after it. It sets a bucket shift of 14 for class 0 and a delay bound of
-100,000 cycles for class 2, enables four flows and sets `ENABLE`. With the
-MAC held, eight 64-byte packets of flow 5 (class 1) take every transmit
-credit. Then two 1,500-byte packets of flow 20 (class 2), six 128-byte
-packets of flow 10 (class 0, w = 256) and three of flow 11 (class 0,
-w = 600) are buffered. When the MAC is released, the transmit order must be
-the packets of flow 5, then class 0 in calendar order, then flow 20, whose
-due time lies 100,000 cycles ahead. Flow 10 finishes in buckets 2, 4, 6, 8, 10
-and 12 and flow 11 in the upper half of bucket 4 and in buckets 9 and 14, all
-in zone 0. A descriptor of an unknown flow and one of 40 bytes must then
-leave on the discard stream with reasons `UNKNOWN_FLOW` and `BAD_LENGTH`, and
-`OCCUPANCY`, `STATUS` and the counters of the three classes are read back.
-The run prints each step and each transfer, and ends with `PASS gate` or
-`FAIL gate cycle=N` and the difference.
+The test programs four flows in three classes and buffers packets behind a
+held MAC. After the release the transmit order must be flow 5, then class 0
+in calendar order (flows 10 and 11 at w = 256 and 600), then flow 20, whose
+delay bound is 100,000 cycles. A descriptor of an unknown flow and one of 40
+bytes must leave as discards with reasons `UNKNOWN_FLOW` and `BAD_LENGTH`,
+and the occupancy, status and class counters are read back. The run ends
+with `PASS gate` or `FAIL gate cycle=N` and the difference.
 
 ## Reference model
 
-`dv/model/sqm_model_pkg.sv` holds the model. It derives every constant from
-the specification and the four build parameters. `dv/model/sqm_model_test.sv`
-runs it alone on directed cases whose results were worked out by hand:
-fair queueing within one class, arrival order with the MAC always ready,
-earliest due date across classes with a tie, a class whose key is the due
-time of its oldest admission while a younger flow is its head, invalid
-descriptors of every reason, full discards with a fallback, a single
-threshold discard, a flow that refills within one bucket and restarts from
-its previous finish, a new flow that overtakes a backlogged one only `VISIBLE_LATENCY` slots after its
-admission, a class that restarts under an arrival in the same slot, a full
-discard that falls back past a flow that is not yet visible, a pushout that
-leaves such a flow alone in its class, restamps and stamps of a waiting
-descriptor on either side of slot j + `WEIGHT_LATENCY` after a weight write,
-and the meters and loss weight of one interval.
+`dv/model/sqm_model_pkg.sv` derives every constant from the specification
+and the four build parameters. `dv/model/sqm_model_test.sv` runs it alone on
+directed cases with hand-computed results: fair queueing, EDD with a tie,
+invalid descriptors, full and threshold discards, restarts, flow visibility,
+weight-write timing, and the meters and loss weight of one interval. The model keeps two lists per bucket and orders a
+class by zone, bucket and half, then by insertion. A flow that is not yet
+visible stays in its list and is skipped when the model looks for the head,
+so it can overtake flows inserted behind it once it becomes visible.
 
-The model keeps two lists per bucket and orders a class by zone, bucket and
-half, then by insertion. It applies a flow-table write as section Flow-table
-writes gives. A descriptor is checked against the entry left by the writes
-that complete up to two cycles after its transfer, so a write reclassifies
-the descriptors of its flow taken in the two cycles before it, and the
-scoreboard updates its per-flow order for them. The model steps slot j in
-the cycle before S(j), so a write that completes in S(j) + 1 finds slot j
-already applied. Its refusal check therefore also counts a packet of the
-flow removed, or a descriptor of the flow taken off the input queue, in
-slot j. The APB master records the first access-phase cycle and the
-completion cycle of every access (`last_start`, `last_end`).
-
-A stamp does not take its inverse weight from the entry that checked the
-descriptor. The model keeps every accepted flow-table write in a list with
-the slot j + `WEIGHT_LATENCY` from which stamps use it, and a stamp computed
-in slot m takes the weight of the last write listed for slot m or earlier.
-This covers restamps after a departure or a pushout and the stamps of flows
-that become backlogged.
-
-A flow that is not yet visible stays in its bucket list in insertion order,
-and the model skips it when it looks for the class head, so it can overtake
-flows that were inserted behind it once it becomes visible.
+A descriptor is checked against the flow entry left by the writes that
+complete up to two cycles after its transfer, and the scoreboard reorders
+its per-flow record for descriptors that a write reclassifies. The model
+steps slot j in the cycle before S(j), so a write that completes in S(j) + 1
+finds slot j applied, and its refusal check counts what slot j removed or
+took off the input queue. A stamp computed in slot m takes the inverse weight
+of the last accepted write listed for slot m or earlier, each write being
+listed at j + `WEIGHT_LATENCY`.

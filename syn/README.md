@@ -1,26 +1,22 @@
 # Synthesis
 
-`make synth` synthesizes the default build (16,384 flows, 16,384 cells, 4 delay
-classes, 4,096 buckets per zone) with the stock OpenROAD flow's Yosys scripts on
-ASAP7 and times the netlist with OpenSTA at the slow corner (WC, 0.63 V, 100 C)
-at 384 MHz (2,604 ps). You need `FLOW_HOME` pointing to the flow. The run copies
-`rtl/` and `syn/` into its build folder first, so you can go on editing while it
-runs.
-
-## Running
+`make synth` synthesizes the default build (16,384 flows, 16,384 cells, 4
+delay classes, 4,096 buckets per zone) for ASAP7 with the Yosys scripts of
+the OpenROAD flow on this machine, and times the netlist with OpenSTA at the
+slow corner (WC, 0.63 V, 100 C) at 384 MHz (2,604 ps). `FLOW_HOME` must
+point to the flow. The run copies `rtl/` and `syn/` into its build folder
+first, so you can go on editing while it runs.
 
 | Command | What is synthesized | Report |
 |---|---|---|
 | `make synth` | `sqm_top`, default build | `build/synth/sqm_top/report.txt` |
 | `make synth BUILD=min` | `sqm_top`, minimum build | `build/synth/sqm_top_min/report.txt` |
-| `make synth UNIT=sqm_admission` | one unit as top, with its default parameters | `build/synth/sqm_admission/report.txt` |
+| `make synth UNIT=sqm_admission` | one module of `rtl/sqm.f` as top, with its default parameters and the block's clock and port delays | `build/synth/sqm_admission/report.txt` |
 
-Any module of `rtl/sqm.f` can be given as `UNIT`, and the unit runs use the
-same clock and port delays as the block. Each run prints the unit table and the
-summary at the end, and the flow's own logs and reports stay in the run's
-folder (`flow.log`, `sta.log`, `logs/`, `reports/`).
-
-The target fails when:
+Each run prints the unit table and the summary at the end, and the flow's own
+logs and reports stay in the run's folder (`flow.log`, `sta.log`, `logs/`,
+`reports/`). The second line of the report gives the elapsed and CPU time of
+synthesis. The target fails when:
 
 * the worst setup slack is negative,
 * `check_setup` reports an unclocked register, an unconstrained endpoint or a
@@ -30,20 +26,6 @@ The target fails when:
 * a cell has no Liberty model,
 * synthesis or timing runs longer than `SYNTH_TIME_LIMIT` seconds (7,200 by
   default).
-
-## Hierarchy
-
-The slang front end elaborates every instance into a module of its own, even
-when two instances share one parameter set. `canonicalize.tcl` numbers the
-internal names of each module, merges the modules whose bodies are then
-identical, and keeps every module as a module of its own except a few small
-helpers (`sqm_first_set`, `sqm_fifo`, `sqm_multiplier` and
-`sqm_queue_mem_table`), which are flattened into their parents. ABC then maps
-each body once. The 16 calendar planes, the calendar's read muxes of one shape,
-the 8 head windows and their 64 entries are each mapped once, which is what
-lets the full-size build finish. Nothing is optimized across a module boundary,
-so a path that crosses several modules can come out slower than in a flat run.
-Timing is always of the whole netlist.
 
 ## Reading the report
 
@@ -59,42 +41,33 @@ Timing is always of the whole netlist.
 A unit is an instance under the top, or under `sqm_departure` and
 `sqm_departure_heads`, whose units are listed on their own. Instances of one
 module share a row (the 8 head windows are one `sqm_head_window` row), and a
-unit's submodules, such as the calendar planes, count toward it. The `sqm_top`
-row holds the logic at the top level itself, and the `outputs` row the paths
-that end at output ports. Areas are in square micrometres, slacks in
-picoseconds. Endpoints are counted when a timed path reaches them, so the
-outputs of unloaded gates are left out, and a dash means that no timed path
-exists.
-
-Cells and area come from the flow's statistics (`synth_stat.txt`), summed over
-the instances of each unit by `unit_stat.py`. The slacks come from one timing
-update of the whole netlist, read endpoint by endpoint. The `to outputs` column
-takes the worst path into each output port and gives it to the unit where that
-path starts, so a unit whose paths to the outputs are never the worst at any
-port shows a dash.
-
-In a unit run the unit's ports get the port delays of the block (see Port
-timing), which assumes that every neighbouring unit registers its side. A path
-that really runs from a register in one unit through logic in another shows up
-in a unit run as an input-to-output path with 20 % of the period. Treat such
-paths with care and confirm them in the full run, which times them whole.
+unit's submodules, such as the calendar planes, count toward it. The
+`sqm_top` row holds the logic of the top level itself, and the `outputs` row
+the paths that end at output ports. Areas are in square micrometres and
+slacks in picoseconds. An endpoint is counted when a timed path reaches it,
+and a dash means that no timed path exists. Cells and area are summed per
+unit from the flow's `synth_stat.txt` by `unit_stat.py`, and the slacks come
+from one timing update of the whole netlist. The `to outputs` column gives
+the worst path into each output port to the unit where it starts.
 
 ## Results
 
-These figures are of the default build on the RTL of this repository.
-`make synth` finished synthesis in 33 minutes 47 seconds (1,816 s of CPU time)
-with a peak of 1.46 GB in Yosys, 1,252 s of it in ABC. The timing step
-(`sta.tcl` on that netlist) took 6 minutes 37 seconds with a peak of 6.5 GB.
-Other jobs were running on the machine during both steps. Slacks are in
-picoseconds at the WC corner and 2,604 ps.
+`make synth` on the RTL of `1824725`, WC corner, 2,604 ps. Synthesis took 33
+minutes 47 seconds (1,816 s of CPU time, 1,252 s of it in ABC) with a peak of
+1.46 GB, and the timing step 6 minutes 37 seconds with a peak of 6.5 GB,
+with other jobs on the machine. The RTL has changed since in the insert logic
+of the head windows, and `make synth` has not run on it.
 
-| Figure | Value |
-|---|---|
-| cells | 1,780,301 and 17 RAM black boxes |
-| cell area | 226,302.8 um2 |
-| worst setup slack | -1,664.5 ps |
-| failing setup endpoints | 159,408 of 173,514 |
-| worst hold slack | 48.3 ps |
+| Figure | Default build | Minimum build (`make synth BUILD=min`) |
+|---|---|---|
+| cells | 1,780,301 and 17 RAM black boxes | 454,770 and 17 RAM black boxes |
+| cell area | 226,302.8 um2 | not recorded |
+| worst setup slack | -1,664.5 ps | -1,085.9 ps |
+| failing setup endpoints | 159,408 of 173,514 | 12,478 of 39,950 (11,952 in the head windows, 522 in the calendar, 4 in `sqm_edd`) |
+| failing output ports | 37 | 0 |
+| worst hold slack | 48.3 ps | not recorded |
+| synthesis time | 33 min 47 s, 1.46 GB | 15 min 13 s (702 s of CPU time), 0.5 GB |
+| timing step | 6 min 37 s, 6.5 GB | 130 s, 1.7 GB |
 
 | Unit | Cells | Area (um2) | RAMs | Endpoints | Failing | Into regs | Reg to reg | To outputs |
 |---|---|---|---|---|---|---|---|---|
@@ -118,8 +91,8 @@ picoseconds at the WC corner and 2,604 ps.
 | `sqm_top` | 168 | 18.9 | 0 | 0 | 0 | - | - | - |
 | `outputs` | 0 | 0.0 | 0 | 142 | 37 | -296.9 | 957.2 | -296.9 |
 
-The failing endpoints lie in six groups. The table gives the worst path into
-each group.
+The failing endpoints of the default build fall in six groups. The table
+gives the worst path into each.
 
 | Endpoints | Worst slack | Start point | End point | Units crossed |
 |---|---|---|---|---|
@@ -130,30 +103,18 @@ each group.
 | 1 in `sqm_queue_mem` | -135.2 | `u_queue_mem/o_init_done` register | `u_queue_mem/u_last.forward_r` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_queue_mem` |
 | 37 output ports | -296.9 | `i_rst_n` | `o_prdata[28]` | `sqm_regs` |
 
-The first five are register-to-register paths that run through several units
-in one cycle. The worst one leaves `o_init_done` of `sqm_queue_mem` on a net
-with a fanout of 106 in `sqm_departure`, passes `sqm_departure_fetch`, one
-head window, `sqm_departure_apply` and `sqm_walker`, and ends in an entry of
-another head window after its insert logic. The worst
-EDD, calendar, walker and queue memory paths share its first part. Nearly
-every calendar endpoint fails. The output paths start at `i_rst_n`, which
-`sqm_regs` uses combinationally in `o_prdata`, `o_pready` and `o_pslverr`.
-They have only 20 % of the period because both port delays apply. The report
-names the worst three endpoints of each unit only, so the other endpoints of
-a group were not traced one by one.
+The first five are register-to-register paths through several units in one
+cycle. The worst leaves `o_init_done` on a net with a fanout of 106 in
+`sqm_departure` and passes `sqm_departure_fetch`, one head window,
+`sqm_departure_apply` and `sqm_walker` before the insert logic of another
+head window. The other four share its first part. The output paths start at
+`i_rst_n`, which `sqm_regs` uses combinationally in `o_prdata`, `o_pready`
+and `o_pslverr`, and have only 20 % of the period between the two port
+delays. The report names the worst three endpoints of each unit only, so the
+other endpoints of a group were not traced.
 
-The minimum build (`make synth BUILD=min`, 454,770 cells and 17 RAM black
-boxes) misses timing by 1,085.9 ps. Of its 39,950 setup endpoints, 12,478 fail,
-11,952 of them in the head windows, 522 in the calendar and 4 in `sqm_edd`,
-and every output port meets its constraint. Its synthesis took 15 minutes
-13 seconds (702 s of CPU time) with a peak of 0.5 GB, and its timing step
-130 s with a peak of 1.7 GB.
-
-## Run times
-
-Technology mapping in ABC takes most of the time. The second line of the
-report gives the elapsed and the CPU time of synthesis. These CPU times were
-measured on this machine:
+Unit runs (`make synth UNIT=...`) took this synthesis CPU time on the RTL of
+`df737e5` (`sqm_head_window` on that of `3c06ae8`):
 
 | Top | Cells | Synthesis CPU time |
 |---|---|---|
@@ -164,32 +125,50 @@ measured on this machine:
 | `sqm_loss_calib` | 18,800 | 1.5 minutes |
 | `sqm_head_window` | 35,600 | 4 minutes |
 
-`sqm_calendar` and `sqm_departure` dominate the full build. With every module
-body mapped once, synthesis of the default build finishes in about 34 minutes
-(see Results). The timing step of the default build needs 6.5 GB, far more
-than synthesis, so start it when the machine has that much free, and give
-`SYNTH_TIME_LIMIT` a larger value when the machine is loaded.
+Technology mapping in ABC takes most of the time. The timing step of the
+default build needs far more memory than synthesis, so start it when the
+machine has 6.5 GB free, and raise `SYNTH_TIME_LIMIT` on a loaded machine.
+
+## Hierarchy
+
+The slang front end elaborates every instance into a module of its own, even
+when two instances share one parameter set. `canonicalize.tcl` numbers the
+internal names of each module, merges the modules whose bodies are then
+identical, and keeps every module except a few small helpers
+(`sqm_first_set`, `sqm_fifo`, `sqm_multiplier` and `sqm_queue_mem_table`),
+which are flattened into their parents. ABC then maps each body once. The
+16 calendar planes, the calendar's read muxes of one shape, the 8 head
+windows and their 64 entries are each mapped once, which lets the full-size
+build finish. Nothing is optimized across a module boundary, so a path
+through several modules can come out slower than in a flat run. Timing is
+always of the whole netlist.
+
+In a unit run the unit's ports get the port delays of the block, which
+assumes that every neighbouring unit registers its side. A path that runs
+from a register in one unit through logic in another therefore shows up as
+an input-to-output path with 20 % of the period. Confirm such paths in the
+full run, which times them whole.
 
 ## Port timing
 
 The environment is assumed to register every port. An input settles between
-50 ps and 40 % of the period after the clock edge. An output must be valid 40 %
-of the period before the next edge and held for 50 ps after it. Inputs are
-driven by a `BUFx2` cell, and every output drives 4 fF. The constraints contain
-no timing exception.
+50 ps and 40 % of the period after the clock edge. An output must be valid
+40 % of the period before the next edge and held for 50 ps after it. Inputs
+are driven by a `BUFx2` cell, and every output drives 4 fF. The constraints
+contain no timing exception.
 
 ## RAM black boxes
 
 The RAM wrappers `sqm_ram_1r1w` and `sqm_ram_1rw` are synthesized with
-`SQM_RAM_BLACKBOX` defined, which leaves only their ports. Each wrapper
-instance becomes a black box named `sqm_ram_1r1w_bb<n>` or `sqm_ram_1rw_bb<n>`,
-and the synthesis log lists which instance each one stands for. The RAM area is
+`SQM_RAM_BLACKBOX` defined, which leaves only their ports. Each instance
+becomes a black box named `sqm_ram_1r1w_bb<n>` or `sqm_ram_1rw_bb<n>`, and
+the synthesis log lists which instance each one stands for. The RAM area is
 not part of the reported cell area.
 
-`ram_liberty.py` gives every black box the figures of the platform macro
-`fakeram7_2048x39` (`lib/NLDM/fakeram7_2048x39.lib` of the ASAP7 platform),
-because the platform has no macro of the full-size depths. Every run uses the
-script's defaults, which are these arcs of that file:
+`ram_liberty.py` gives every black box the figures of the ASAP7 platform
+macro `fakeram7_2048x39` (`lib/NLDM/fakeram7_2048x39.lib`), because the
+platform has no macro of the full-size depths. Every run uses the script's
+defaults, which are these arcs of that file:
 
 | Arc in `fakeram7_2048x39.lib` | Value |
 |---|---|
@@ -199,10 +178,17 @@ script's defaults, which are these arcs of that file:
 | `rd_out` transition | 9 ps at 5 fF to 227 ps at 500 fF |
 | input pin capacitance | 5 fF (25 fF on `clk`) |
 
-The read data pins of a black box are named `o_rd_data` and its clock `i_clk`,
-as in the wrapper. A real memory of 16,384 words is slower than this macro, so
-treat the slack of paths that start or end at a RAM as optimistic by that
-difference.
+The read data pins of a black box are named `o_rd_data` and its clock
+`i_clk`, as in the wrapper. A real memory of 16,384 words is slower than this
+macro, so treat the slack of paths that start or end at a RAM as optimistic
+by that difference.
+
+## Limits
+
+The netlist comes straight from synthesis, so the clock is ideal and wires
+have no load. ABC buffers high-fanout nets, but the clock tree is built only
+at placement, so the reported slack is an early estimate. Placed and routed
+timing is measured unit by unit with `make pnr` (see `pnr/README.md`).
 
 ## Files
 
@@ -216,10 +202,3 @@ difference.
 | `sta.tcl` | OpenSTA timing and the report |
 | `run_synth.sh` | runs the steps above and checks the report |
 | `elab.tcl` | Yosys checks of `make elab` |
-
-## What the timing covers
-
-The netlist comes straight from synthesis, so the clock is ideal and wires have
-no load. The flow's ABC mapping buffers high-fanout nets, but the clock tree is
-only built at placement, so the reported slack is an early estimate. Layout
-(`make pnr`) is not part of this flow yet.
