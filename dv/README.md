@@ -49,14 +49,12 @@ line, which the script then reports.
 | `make loss` | `dv/tests/cases/loss_grid.txt` | 7,200 s |
 | `make walker-seeds` | `walker_contention` on the seed ranges of `dv/tests/cases/walker_seeds.txt` | 3,600 s |
 
-Each of the 20 acceptance seeds of `long.txt` runs `reset` at the default
-size with three resets under traffic and 200,000 packets after the last one,
-and ten more seeds run 200,000 packets of `all_classes` or `overload`.
-`params.txt` runs 16 short lines on `flows_max` and `cells_max`, which put
-the flow and cell counts at opposite ends. `loss_grid.txt` runs every target
-ratio at every mix on `min` (2 delay classes) and `flows_max` (4 delay
-classes). `make walker-seeds` runs 1,000 seeds at the minimum build and 100
-at the default build, fewer with `WALKER_SEEDS_MAX`.
+`long.txt` holds 20 acceptance seeds of `reset` at the default size, with
+three resets under traffic and 200,000 packets after the last, and ten seeds
+of 200,000 packets of `all_classes` or `overload`. `params.txt` holds 16
+short lines on `flows_max` and `cells_max`, and `loss_grid.txt` every target
+ratio at every mix on `min` and `flows_max`. `WALKER_SEEDS_MAX` limits the
+seeds of `make walker-seeds` per build.
 
 | Run | Result | RTL |
 |---|---|---|
@@ -69,10 +67,10 @@ at the default build, fewer with `WALKER_SEEDS_MAX`.
 
 Builds without coverage are compiled at `-O2` (`OPT_FAST`, `OPT_GLOBAL`)
 instead of Verilator's `-Os`, at which GCC keeps the runtime's wide-vector
-helpers as calls. Coverage builds stay at `-Os`, because at `-O2` their
-larger code misses the instruction cache more often and runs slower, and so
-do mutant copies, because they are built more often than they run. These figures were measured with
-`dv/run_regress.sh` and `perf` on the RTL of `d8623c5` on a loaded machine.
+helpers as calls. Coverage builds and mutant copies stay at `-Os`, because
+coverage code runs slower at `-O2` and a mutant copy is built more often than
+it runs. These figures were measured with `dv/run_regress.sh` and `perf` on
+the RTL of `d8623c5` on a loaded machine.
 
 | Measurement | `-Os` | `-O2` |
 |---|---|---|
@@ -97,19 +95,15 @@ do mutant copies, because they are built more often than they run. These figures
 | `+seed=N` | seed of `$urandom` |
 | `+packets=N` | descriptors to send before the drain |
 | `+cycles=N` | run for N cycles instead of a packet count |
-| `+flows=N` | enabled flows of `all_classes` (48 by default) |
+| `+flows=N`, `+load=N`, `+length=N` | `all_classes` enabled flows (48 by default), offered load in percent of 100 Gb/s, and fixed packet length |
 | `+resets=N` | resets under traffic in `reset` (1 by default) |
-| `+load=N` | offered load of `all_classes` in percent of 100 Gb/s |
-| `+length=N` | fixed packet length of `all_classes` |
 | `+mac_stall=N`, `+disc_busy=N` | stall draws per 1000 cycles of the MAC and the buffer manager |
 | `+threshold=N` | `THRESHOLD` of `all_classes` |
 | `+extreme_weights` | every inverse weight is 1 or the largest that passes the check |
 | `+extreme_bounds` | delay bounds of 0, 2^30 - 1 and near 2^29 |
 | `+extreme_ratio` | `overload` with a threshold near 0 and a target ratio of 0, 0xFFFF or a few units |
-| `+watchdog=N` | cycles without a transfer that fail the run (50000) |
-| `+max_cycles=N` | longest run in cycles (4000000) |
-| `+trace` | print every transfer |
-| `+verbose` | print every APB access |
+| `+watchdog=N`, `+max_cycles=N` | cycles without a transfer that fail the run (50000), and longest run in cycles (4000000) |
+| `+trace`, `+verbose` | print every transfer, or every APB access |
 | `+target=N`, `+mix_percent=N` | `loss_ratio` target ratio, written to `TARGET_RATIO` as N x 256 (8), and low-to-high offered mix in percent (100) |
 | `+high_discards=N`, `+warmup_intervals=N` | `loss_ratio` high-priority discards that close the window (4000), and load intervals before it opens (3) |
 | `+no_share_check` | `loss_ratio` reports the flow-share error without failing on it |
@@ -135,8 +129,7 @@ do mutant copies, because they are built more often than they run. These figures
 | `mark_recovers` | The buffer exactly at the mark, then departures in every slot carry occupancy above the mark and back. |
 | `epoch_wrap` | After its flow empties it, a class restarts 65,535 more times until its epoch wraps, and the flow's previous finish is used again, against a hand-computed order. |
 | `restart_prev_finish` | A flow that emptied its class 4,095 times must start level with a fresh flow. |
-| `registers` | Reset values, read-back, each kind of refused write, and the sticky `ERROR` bit. |
-| `unmapped_read` | Reads of unmapped addresses. |
+| `registers`, `unmapped_read` | Reset values, read-back, each kind of refused write and the sticky `ERROR` bit, and reads of unmapped addresses. |
 | `register_header` | Every register at the address, reset value, access type and field masks of `sw/sqm_regs.h`, flow entries through its macros, and its discard reasons against the model's. |
 | `load_read` | Under overload, a read of `METER[c]`, `LOSS_WEIGHT` or `DISCARD_COUNT` placed just before or at each load slot, which must complete in one cycle with the model's value. |
 | `loss_ratio` | Two-to-one overload at one target ratio and mix (see Loss accuracy). |
@@ -173,59 +166,54 @@ do mutant copies, because they are built more often than they run. These figures
 
 The scoreboard checks, on every cycle:
 
-- every transmit and discard against the model (handle, length, flow, class
-  and reason), and every `PSLVERR` and read data, where counters and status
-  may read as at the end of either of the two slots that the specification
-  allows;
-- handle conservation, so that every accepted handle comes back once;
-- per-flow order on each stream (a packet may overtake an older packet of
-  its flow that waits on the other stream);
-- the valid/ready rules of the three streams and of APB as concurrent
-  assertions, quiet outputs during reset and the initialization sweep, and
-  when `o_enq_ready` may be high;
-- the completion cycle of every register and flow-table access, as section
-  Handshakes of `doc/interface.rst` gives;
-- that no entry is offered before S(k) + 4 of the slot k that decided it,
-  and that an entry with nothing ahead of it is offered within 1000 cycles;
+- every transmit, discard, `PSLVERR` and read data against the model, where
+  counters and status may read as at the end of either of the two slots that
+  the specification allows;
+- handle conservation and per-flow order on each stream (a packet may pass
+  an older packet of its flow that waits on the other stream);
+- the valid/ready rules of the streams and of APB as concurrent assertions,
+  quiet outputs during reset and the sweep, and when `o_enq_ready` may be
+  high;
+- the completion cycle of every access, as section Handshakes of
+  `doc/interface.rst` gives, that no entry is offered before S(k) + 4 of the
+  slot k that decided it, and that an entry with nothing ahead of it is
+  offered within 1000 cycles;
 - CNT between -max(LW, 1.0) and LW after every slot in the model, and CNT
   and LW against the model on every read.
 
 A watchdog fails a run in which nothing moves for 50000 cycles while work is
-pending. At the end of each test the block drains, and every status register
-and counter is read and checked. `dv/tb/sqm_regs_dpi.c` passes the addresses,
-fields and reasons of `sw/sqm_regs.h` to the testbench through DPI-C, so a
-header change that the RTL does not follow fails `register_header`.
+pending. At the end of each test the block drains and every status register
+and counter is checked. `dv/tb/sqm_regs_dpi.c` passes the contents of
+`sw/sqm_regs.h` to the testbench through DPI-C, so a header change that the
+RTL does not follow fails `register_header`.
 
 ## Fairness check
 
 The fairness tests watch the ports of the flows of one class. For every pair
 of backlogged flows the check keeps the difference of their normalized
 service (bytes times inverse weight, in 1/256 virtual byte, a pushout counted
-as service), and on every removal of either flow it checks every interval
-that ends there:
+as service) and checks, on every removal of either flow, every interval that
+ends there:
 
     |bytes_i * w_i - bytes_j * w_j| <= Lmax_i * w_i + Lmax_j * w_j + 2^K
 
-Lmax is the largest packet of the flow taken in so far and 2^K the bucket
-width of the class. A failing run prints the largest excess, the pair and
-the interval. Because a descriptor that waits for admission or sits in the
-transmit queue still counts as backlog at the ports, a flow's backlog also
-ends when the model holds no packet of it, and restarts at its next removal.
-These restarts are counted and printed. `zone_hold` starts a flow's period
-in the slot that admits its first packet, and counts a removal decided
-before then but not yet at the port as service already given.
+Lmax is the largest packet of the flow so far and 2^K the bucket width of the
+class. A failing run prints the largest excess, the pair and the interval. A
+descriptor that waits for admission or in the transmit queue still counts at
+the ports, so a backlog also ends when the model holds no packet of the flow,
+and restarts at its next removal. `zone_hold` starts a period in the slot
+that admits the flow's first packet instead.
 
 ## Loss accuracy
 
-`loss_ratio` offers fixed 160-byte packets at 200 % of what the MAC takes
-(0.36 descriptors per cycle). Every class has three flows at rates 1:2:4
-(inverse weights 1024, 512 and 256 in 1/256 units), delay class d carries
-d + 1 parts of its loss priority's load, and the mix sets the low-priority
-over the high-priority load. The MAC is paced at 100 Gb/s without stalls.
-After each loss weight load the test reads `LOSS_WEIGHT` and every `METER`.
-The window opens at the third load and closes at the 4,000th high-priority
-pushout, and `dv/tb/sqm_loss_checker.svh` counts offered packets and
-pushouts per class and per flow in it.
+`loss_ratio` offers 160-byte packets at 200 % of what the MAC takes (0.36
+descriptors per cycle), with the MAC paced at 100 Gb/s. Every class has three
+flows at rates 1:2:4 (inverse weights 1024, 512 and 256 in 1/256 units),
+delay class d carries d + 1 parts of its loss priority's load, and the mix
+sets the low-priority over the high-priority load. The test reads
+`LOSS_WEIGHT` and every `METER` after each loss weight load. The window opens
+at the third load and closes at the 4,000th high-priority pushout, and
+`dv/tb/sqm_loss_checker.svh` counts offered packets and pushouts in it.
 
 | Check | Limit |
 |---|---|
@@ -235,15 +223,13 @@ pushouts per class and per flow in it.
 | `LOSS_WEIGHT` at every load | equal to the model's, and within 2^-10 of TR / 256 x SL / SH in double precision from the meters read |
 
 With a mix m below 1 the ratio cannot exceed 2 / (1 - m) at two-to-one
-overload, so a point whose target lies at or above that bound is reported as
-`unreachable` and its ratio does not fail the run. The other checks apply at
-every point. Each run prints one `LOSS` line before its verdict.
+overload, so a point at or above that bound is reported as `unreachable` and
+its ratio does not fail the run. Each run prints one `LOSS` line.
 
 ## Unit tests
 
-`make test` also runs the unit testbenches listed in `UNIT_TESTS` of the
-`Makefile`. Each prints its progress and ends with its passed and failed
-count.
+`make test` also runs the unit testbenches of `UNIT_TESTS` in the `Makefile`.
+Each prints its progress and ends with its passed and failed count.
 
 | Unit | Command | Runs |
 |---|---|---|
@@ -253,25 +239,24 @@ count.
 | conservation assertions | `formal/conservation/run_sim.sh` | `dv/tests/cases/conservation_seeds.txt` |
 
 The calendar and departure runners take another list as their argument. The
-mutant rows run `calendar_mutant.txt` (2 classes, 1,024 buckets per zone)
-and `departure_mutant.txt` (8 classes, 1,024 buckets per zone), so that a
-mutant builds one configuration.
+mutant rows run `calendar_mutant.txt` (2 classes, 1,024 buckets per zone) and
+`departure_mutant.txt` (8 classes, 1,024 buckets per zone), so that a mutant
+builds one configuration.
 
 The departure testbench connects `sqm_departure` to the real
 `sqm_queue_mem`, `sqm_calendar` and `sqm_virtual_time` and plays the
-admission unit. Its own model (`departure_model_pkg.sv`), written from
-sections Finish times, Visible flows, Calendar order and Earliest due date of
-`doc/interface.rst`, is compared with the visible heads, the transmit credit
-and the decision in every slot, and with every transmit and pushout. Inverse
-weights are multiples of a sixteenth of the bucket width and lengths
-multiples of 16 bytes (but one group of `class_restart`), so every case but
-`bucket_halves` fails when the half order decides a choice. A case also fails
-when it does not reach what it aims at, or when it claims one removal per
-slot and measures fewer. A line gives the classes, buckets per zone, case
-and seed (`build/departure/unit/8x1024/sim +case=lone_flow +seed=1`), and
-`known_failures.txt` lists a line as `departure-8x1024 lone_flow 1 reason`.
-Bucket numbers below are those of 1,024 buckets per zone. The build with
-4,096 uses four times the inverse weights, so the zones are crossed at the
+admission unit. Its model (`departure_model_pkg.sv`), written from sections
+Finish times, Visible flows, Calendar order and Earliest due date of
+`doc/interface.rst`, is compared with the heads, credit and decision of every
+slot and with every transmit and pushout. Inverse weights are multiples of a
+sixteenth of the bucket width and lengths multiples of 16 bytes (but one group of
+`class_restart`), so every case but `bucket_halves` fails when the half order
+decides a choice. A case also fails when it misses what it aims at or a
+claimed rate of one removal per slot. A line gives the classes, buckets per
+zone, case and seed (`build/departure/unit/8x1024/sim +case=lone_flow
++seed=1`), and `known_failures.txt` would list it as `departure-8x1024
+lone_flow 1 reason`. Bucket numbers below are those of 1,024 buckets per
+zone, and the 4,096 build scales the inverse weights to cross zones at the
 same points.
 
 | Case | What it does |
@@ -296,23 +281,21 @@ same points.
 ## Gate-level test
 
 `make gate` runs `dv/gate/tb_gate.sv` in Icarus on the netlist of
-`make synth BUILD=min`, with the ASAP7 cell models `*RVT*.v` and `empty.v`
-from `$FLOW_HOME/platforms/asap7/verilog/stdcell`. It runs synthesis first
-when `build/synth/sqm_top_min` holds no netlist, and also goes on when
-synthesis wrote its netlist and then failed on negative slack. An existing
-netlist is used as it is, so remove the folder after you change the RTL.
-`GATE_NETLIST` and `GATE_RAM_PORTS` name another netlist, and `GATE_MODELS`
-further cell models such as RAM macros. The target fails when a netlist or
-model is missing, the compile fails, or the run does not end with
-`PASS gate`.
+`make synth BUILD=min`, with the ASAP7 cell models `*RVT*.v` and `empty.v` of
+`$FLOW_HOME/platforms/asap7/verilog/stdcell`. It runs synthesis first when
+`build/synth/sqm_top_min` holds no netlist, and goes on when synthesis wrote
+the netlist and then failed on negative slack. An existing netlist is used as
+it is, so remove the folder after you change the RTL. `GATE_NETLIST` and
+`GATE_RAM_PORTS` name another netlist, and `GATE_MODELS` further cell models.
+The target fails when a netlist or model is missing, the compile fails, or
+the run does not end with `PASS gate`.
 
 `dv/gate/run.sh` gives every RAM black box the model
-`dv/gate/sqm_gate_ram.sv`, sized from `ram_blackboxes.v` beside the netlist.
-It reads with one cycle of latency, returns the old word when the word is
-written in that cycle, holds its read data between reads, and makes unknown
-every word that a write with an unknown enable or address could reach. Every
-flip-flop and RAM word starts unknown. The testbench holds `i_rst_n` low for
-eight cycles and checks in the middle of every cycle:
+`dv/gate/sqm_gate_ram.sv`, which reads with one cycle of latency, returns the
+old word on a write to the word read, holds its read data between reads, and
+makes unknown every word that a write with an unknown enable or address could
+reach. Every flip-flop and RAM word starts unknown. The testbench holds
+`i_rst_n` low for eight cycles and checks in the middle of every cycle:
 
 | Check | When |
 |---|---|
@@ -322,30 +305,22 @@ eight cycles and checks in the middle of every cycle:
 | the payload of a stream is known while its valid is high, and `o_prdata` when a read completes | always |
 | an access completes in the cycle that section Handshakes of `doc/interface.rst` gives | every access |
 
-The test programs four flows in three classes and buffers packets behind a
-held MAC. After the release the transmit order must be flow 5, then class 0
-in calendar order (flows 10 and 11 at w = 256 and 600), then flow 20, whose
-delay bound is 100,000 cycles. A descriptor of an unknown flow and one of 40
-bytes must leave as discards with reasons `UNKNOWN_FLOW` and `BAD_LENGTH`,
-and the occupancy, status and class counters are read back. The run ends
-with `PASS gate` or `FAIL gate cycle=N` and the difference.
+The test then buffers packets of four flows behind a held MAC. After the
+release they must leave as flow 5, class 0 in calendar order (flows 10 and 11
+at w = 256 and 600), then flow 20 with its 100,000-cycle bound. A descriptor
+of an unknown flow and one of 40 bytes must leave as discards with reasons
+`UNKNOWN_FLOW` and `BAD_LENGTH`, and the counters are read back.
 
 ## Reference model
 
-`dv/model/sqm_model_pkg.sv` derives every constant from the specification
-and the four build parameters. `dv/model/sqm_model_test.sv` runs it alone on
-directed cases with hand-computed results: fair queueing, EDD with a tie,
-invalid descriptors, full and threshold discards, restarts, flow visibility,
-weight-write timing, and the meters and loss weight of one interval. The model keeps two lists per bucket and orders a
-class by zone, bucket and half, then by insertion. A flow that is not yet
-visible stays in its list and is skipped when the model looks for the head,
-so it can overtake flows inserted behind it once it becomes visible.
-
-A descriptor is checked against the flow entry left by the writes that
-complete up to two cycles after its transfer, and the scoreboard reorders
-its per-flow record for descriptors that a write reclassifies. The model
-steps slot j in the cycle before S(j), so a write that completes in S(j) + 1
-finds slot j applied, and its refusal check counts what slot j removed or
-took off the input queue. A stamp computed in slot m takes the inverse weight
-of the last accepted write listed for slot m or earlier, each write being
-listed at j + `WEIGHT_LATENCY`.
+`dv/model/sqm_model_pkg.sv` derives every constant from the specification and
+the build parameters, and `dv/model/sqm_model_test.sv` runs it on directed
+cases with hand-computed results. The model keeps two lists per bucket and
+orders a class by zone, bucket and half, then by insertion. A flow that is
+not yet visible is skipped when the model looks for the head, so it can
+overtake flows inserted behind it once visible. A descriptor is checked
+against the flow entry left by the writes that complete up to two cycles
+after its transfer. The model steps slot j in the cycle before S(j), so a
+write that completes in S(j) + 1 finds slot j applied. A stamp computed in
+slot m takes the inverse weight of the last accepted write listed for slot m
+or earlier, each write being listed at j + `WEIGHT_LATENCY`.
