@@ -70,15 +70,20 @@ The ports, the slot order and the registers are specified in
 `doc/microarchitecture.rst`, and the design review in
 `doc/design_review.rst`.
 
-## Release 1.0
+## Release status
 
-Release 1.0 is the whole block with the features above, in the default
-build and over the parameter ranges of the table. It passes
-`make lint`, `make elab`, `make test`, `make formal`, `make coverage` and
-`make mutants` in CI. Every figure under Measured results names the make
-target that measured it, and `doc/known_issues.rst` lists each failing test,
-each check that was not run, and each missed target with its best figure.
-Timing at 384 MHz and `make pnr` are among the missed targets.
+This version is not yet release 1.0. A release must also pass `make pnr` and
+run at 384 MHz, and this one does neither. The default build misses
+2,604 ps by 1,664.5 ps in `make synth`, and of the units laid out with
+`make pnr` only `sqm_pushout` and `sqm_edd` pass. The EDD key of a class is
+also the oldest due time of its buffered admissions rather than the due
+time of its head packet (design review R32). Every other feature of the
+requirements is built, and `doc/known_issues.rst` lists each failing test,
+each check that was not run and each missed target with its best figure.
+
+The block passes `make lint`, `make elab`, `make test`, `make formal`,
+`make coverage` and `make mutants` in CI, and every figure under Measured
+results names the make target that measured it.
 
 No data corruption or hang is known. Every run of the regression compares
 each transmit and discard in order with the reference model and checks
