@@ -1,17 +1,25 @@
-# Cover run to the depth of conservation_pushout_deep.sby, checked from step 50
+# Cover runs of the narrowed harness on two fixed traces
+# The assertions become assumptions, which conservation_narrow_deep.sby proves to its depth.
+[tasks]
+restart
+departure
+
 [options]
 mode cover
-depth 56
-skip 50
+depth 40
 vcd off
 
 [engines]
-smtbmc bitwuzla
+smtbmc --nopresat --nomem bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -G RESET_CYCLES=3 --top conservation_proof -F sqm.f conservation_proof.sv
-prep -top conservation_proof
-chformal -remove -cover c:c_full_discard
+restart: read_slang -D SYNTHESIS -D FORMAL -G TRANSFERS=17 -G FLOWS=32'h0000fc31 -G JUMBOS=32'h00003be0 -G STEPS=40 -G TX_READY=64'h000000d800000000 -G DISC_READY=64'h000000fdbfffdffe --top conservation_trace_proof -F sqm.f conservation_proof.sv conservation_narrow_proof.sv conservation_trace_proof.sv
+departure: read_slang -D SYNTHESIS -D FORMAL -G TRANSFERS=17 -G FLOWS=32'h0000b091 -G JUMBOS=32'h0000eba0 -G STEPS=40 -G TX_READY=64'h0000000400000000 -G DISC_READY=64'h000000fffaf67ffe --top conservation_trace_proof -F sqm.f conservation_proof.sv conservation_narrow_proof.sv conservation_trace_proof.sv
+prep -top conservation_trace_proof
+flatten
+chformal -lower
+chformal -assert -assert2assume
+sim -clock clk -n 125 -w
 
 [files]
 ../../rtl/sqm.f
@@ -51,3 +59,5 @@ chformal -remove -cover c:c_full_discard
 ../../rtl/sqm_pushout.sv
 ../../rtl/sqm_top.sv
 conservation_proof.sv
+conservation_narrow_proof.sv
+conservation_trace_proof.sv
