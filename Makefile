@@ -139,11 +139,13 @@ formal-deep: $(FORMAL_DEEP_TARGETS)
 
 $(FORMAL_TARGETS): formal-%:
 	@proof=$(filter %/$*.sby,$(FORMAL_ALL)); \
-	echo "cd $$(dirname $$proof) && sby -f -d $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby"; \
-	if (cd $$(dirname $$proof) && sby -f -d $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby >/dev/null); then \
+	mkdir -p $(BUILD_DIR)/formal; \
+	echo "cd $$(dirname $$proof) && sby -f --sequential --prefix $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby"; \
+	if (cd $$(dirname $$proof) && sby -f --sequential --prefix $(CURDIR)/$(BUILD_DIR)/formal/$* $*.sby \
+	  >$(CURDIR)/$(BUILD_DIR)/formal/$*.log); then \
 	  echo "PASS: $*"; \
 	else \
-	  tail -n 5 $(BUILD_DIR)/formal/$*/logfile.txt; \
+	  tail -n 5 $(BUILD_DIR)/formal/$*.log; \
 	  echo "FAIL: $*"; \
 	  exit 1; \
 	fi

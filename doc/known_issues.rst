@@ -129,9 +129,9 @@ Verification
   lies inside the bound on at least one trace, with 5 to 8 proved cycles
   after it. That does not show that every way to reach these cases lies
   inside the bound. Outside the narrowed environment no pushout is covered
-  by a proof. The runs at 16 and 136 cells have never run to their depth,
-  and 136 cells is not a power of two, which the free-descriptor list
-  requires. ``head_present_cover_deep`` did not reach
+  by a proof. No bounded run of the main harness reaches a pushout,
+  because each needs the 8 transmit credits spent first, and the runs at
+  16 and 136 cells stopped far short of that depth. ``head_present_cover_deep`` did not reach
   ``c_pushout_with_next`` up to step 47 and was stopped. ``make formal-deep``
   has therefore not passed as a whole.
 * The departure unit testbench plays the admission unit, so it never sends

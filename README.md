@@ -102,7 +102,7 @@ You run every flow from the root of the repository with make.
 | `make elab` | Yosys reads the default build and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | unit tests and the top-level regression against the reference model, on builds with coverage |
 | `make formal` | SymbiYosys proofs of the calendar search, of conservation and of class head presence, one target per proof (`make formal-calendar`) |
-| `make formal-deep` | the deeper bounded proofs and their cover runs: conservation at 16 cells (pushouts), 136 cells (full discards) and 128 cells in a narrowed environment, and head presence to 60 steps (outside CI) |
+| `make formal-deep` | the deeper bounded proofs and their cover runs: conservation at 128 cells in a narrowed environment, with two fixed-trace cover runs, and head presence to 60 steps (outside CI) |
 | `make coverage` | line, branch and cover-point report from the data that `make test` left, which it runs first if a source is newer |
 | `make mutants` | runs each deliberate one-line fault of `dv/mutants/mutants.tsv` on a copy against the test that its row names |
 | `make long` | the acceptance runs of the exact schedule, 20 seeds with resets under traffic and 10 more without, and the runs of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds, which put the flow and cell counts at opposite ends (outside CI) |
