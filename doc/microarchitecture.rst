@@ -68,9 +68,7 @@ The units from ``sqm_departure_heads`` to ``sqm_walker`` sit inside
 ``sqm_departure``. Shared types and constants are in ``sqm_pkg``, and those
 of the scheduling core in ``sqm_departure_pkg``. Every RAM sits behind
 ``sqm_ram_1r1w`` (one read and one write port, one-cycle read latency, a read
-of the address written in the same cycle returns the old data). The
-single-port wrapper ``sqm_ram_1rw`` is in ``rtl/sqm.f`` but no table uses it.
-Small queues use ``sqm_fifo``, and every length by weight product is formed
+of the address written in the same cycle returns the old data). Small queues use ``sqm_fifo``, and every length by weight product is formed
 in ``sqm_multiplier``.
 
 Slot phase

@@ -1,7 +1,6 @@
 sqm_pkg.sv
 sqm_departure_pkg.sv
 sqm_ram_1r1w.sv
-sqm_ram_1rw.sv
 sqm_fifo.sv
 sqm_multiplier.sv
 sqm_calendar_mux.sv

@@ -48,7 +48,7 @@ puts "Merged $merged module instances into their first copy"
 set blackbox [string match *SQM_RAM_BLACKBOX* $::env(VERILOG_DEFINES)]
 set modules [tee -q -s result.string select -list-mod *]
 set boxes {}
-foreach base [expr {$blackbox ? {sqm_ram_1r1w sqm_ram_1rw} : {}}] {
+foreach base [expr {$blackbox ? {sqm_ram_1r1w} : {}}] {
   foreach module [lsearch -all -inline -glob $modules "$base\$*"] {
     set name ${base}_bb[llength $boxes]
     puts "Black box $name for $module"

@@ -18,7 +18,6 @@ chformal -remove -cover c:c_two_flows c:c_pushout_with_next
 ../../rtl/sqm_pkg.sv
 ../../rtl/sqm_departure_pkg.sv
 ../../rtl/sqm_ram_1r1w.sv
-../../rtl/sqm_ram_1rw.sv
 ../../rtl/sqm_fifo.sv
 ../../rtl/sqm_multiplier.sv
 ../../rtl/sqm_calendar_mux.sv

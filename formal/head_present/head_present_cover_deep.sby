@@ -18,7 +18,6 @@ chformal -remove -assert -cover a:src=*conservation_proof.sv*
 ../../rtl/sqm_pkg.sv
 ../../rtl/sqm_departure_pkg.sv
 ../../rtl/sqm_ram_1r1w.sv
-../../rtl/sqm_ram_1rw.sv
 ../../rtl/sqm_fifo.sv
 ../../rtl/sqm_multiplier.sv
 ../../rtl/sqm_calendar_mux.sv

@@ -12,7 +12,7 @@ from pathlib import Path
 from mutants import ROOT, apply_row, build_check, read_table, source_lines, write_table
 
 RANDOM_SOURCE = ROOT / "dv/tests/cases/mutant_random_source.hex"
-EXCLUDED = {"sqm_pkg.sv", "sqm_departure_pkg.sv", "sqm_ram_1r1w.sv", "sqm_ram_1rw.sv", "sqm_fifo.sv"}
+EXCLUDED = {"sqm_pkg.sv", "sqm_departure_pkg.sv", "sqm_ram_1r1w.sv", "sqm_fifo.sv"}
 TESTS = [
     (r"sqm_loss_calib", "make -C dv/unit/loss_calib test"),
     (r"sqm_calendar", "dv/unit/calendar/run.sh"),

@@ -124,8 +124,7 @@ than 4,096 bits then becomes a bank of the platform's `fakeregfile_128x64`
 tiles (1R1W, 128 words of 64 bits), one row of tiles per 128 words and one
 column per 64 bits, with the read row registered to select the read data.
 Smaller wrappers stay flip-flops. The tiles are listed in `ADDITIONAL_LEFS`
-and `ADDITIONAL_LIBS`. The block has no instance of `sqm_ram_1rw`, so that
-wrapper has no macro mapping. Both corners use the same Liberty model of the
+and `ADDITIONAL_LIBS`. Both corners use the same Liberty model of the
 tile, because the platform gives one.
 
 The platform's tile is a black box, so `pnr/models/fakeregfile_128x64.v`

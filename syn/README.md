@@ -159,9 +159,9 @@ contain no timing exception.
 
 ## RAM black boxes
 
-The RAM wrappers `sqm_ram_1r1w` and `sqm_ram_1rw` are synthesized with
-`SQM_RAM_BLACKBOX` defined, which leaves only their ports. Each instance
-becomes a black box named `sqm_ram_1r1w_bb<n>` or `sqm_ram_1rw_bb<n>`, and
+The RAM wrapper `sqm_ram_1r1w` is synthesized with `SQM_RAM_BLACKBOX`
+defined, which leaves only its ports. Each instance becomes a black box
+named `sqm_ram_1r1w_bb<n>`, and
 the synthesis log lists which instance each one stands for. The RAM area is
 not part of the reported cell area.
 
