@@ -322,7 +322,7 @@ make target and says so.
      - The clear of a half relies on the last-of-list flag of the removed
        entry, and the section did not say what keeps the flag exact when an
        insert is appended behind a held or fetched flow.
-     - open
+     - low
      - Stated with the units that keep it: the fetch compares with bucket
        last including pending writes (``sqm_walker``), and an append behind a
        held entry clears its flag (``sqm_head_window_insert``). The calendar
