@@ -8,18 +8,18 @@ Design
 ------
 
 * Timing is not closed. ``make synth`` of the default build finishes, but
-  the block misses 2,604 ps at the slow corner by 1,664.5 ps, and the
-  minimum build by 1,085.9 ps (see Timing in the README and
+  the block misses 2,604 ps at the slow corner by 1,566.5 ps, and the
+  minimum build by 1,021.6 ps (see Timing in the README and
   ``syn/README.md``). The failing paths fall into these groups:
 
   * From ``o_init_done`` of ``sqm_queue_mem`` through ``sqm_departure_fetch``,
     a head window, ``sqm_departure_apply`` and ``sqm_walker`` in one cycle,
-    into the entries of another head window (-1,664.5 ps), the EDD keys
-    (-1,479.9 ps), the calendar planes (-1,058.9 ps, nearly every calendar
-    endpoint), the walker (-276.1 ps) and one register of the queue memory
-    (-135.2 ps).
+    into the entries of another head window (-1,566.5 ps), the EDD keys
+    (-1,345.6 ps), the calendar planes (-1,050.8 ps, nearly every calendar
+    endpoint), the walker (-268.0 ps) and one register of the queue memory
+    (-127.1 ps).
   * From ``i_rst_n``, which ``sqm_regs`` uses in ``o_prdata``, ``o_pready``
-    and ``o_pslverr`` without a register (-296.9 ps).
+    and ``o_pslverr`` without a register (-345.3 ps).
 
   Two parts of the slot loop are also known to exceed one compare level per
   cycle. When a pushed-out head has no next packet and its flow gets an

@@ -74,7 +74,7 @@ The ports, the slot order and the registers are specified in
 
 This version is not yet release 1.0. A release must also pass `make pnr` and
 run at 384 MHz, and this one does neither. The default build misses
-2,604 ps by 1,664.5 ps in `make synth`, and of the units laid out with
+2,604 ps by 1,566.5 ps in `make synth`, and of the units laid out with
 `make pnr` only `sqm_pushout` and `sqm_edd` pass. The EDD key of a class is
 also the oldest due time of its buffered admissions rather than the due
 time of its head packet (design review R32). Every other feature of the
@@ -188,7 +188,7 @@ by the walker's search, which no test took, and this one has the assertion
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 steps, and 24 steps with a one-cycle reset | `make formal` |
 | Handle conservation and per-flow order at 128 cells in a narrowed environment (two flows in two classes, 64- and 9,216-byte packets, a descriptor every cycle, MAC stalled until the 8 transmit credits are spent, first five transfers and first 125 cycles fixed) | bounded proof, 44 steps (to cycle 168). Its cover run reaches a restart by pushout and a pushout in the slot after a departure at step 35, a departure in the slot after a pushout at step 37, and a pushout and a full discard at the discard port at step 38, and none of them earlier | `make formal-deep` (`conservation_narrow_deep`, `conservation_narrow_cover_deep`) |
 | Every class that holds a visible flow has its head in its window (`a_head_present`), smallest size, two flows | bounded proof, 34 steps (60 steps in `make formal-deep`) | `make formal` |
-| Gate-level test: the minimum build's netlist (454,770 cells and 17 RAM black boxes from `make synth BUILD=min`, with the behavioural RAM model `dv/gate/sqm_gate_ram.sv`), started from X in Icarus | passes: every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives, 2,340 cycles | `make gate` |
+| Gate-level test: the minimum build's netlist (452,338 cells and 17 RAM black boxes from `make synth BUILD=min` on the RTL of `f159258`, with the behavioural RAM model `dv/gate/sqm_gate_ram.sv`), started from X in Icarus | passes: every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives, 2,340 cycles | `make gate` |
 | Corner cases of the requirements, one directed test each: a finish time in the other zone while the current zone holds a flow, a class that restarts while a pushout is in flight, departures and pushouts back to back on one class, as when both would take one packet, a low-priority discard due with no low-priority packet buffered, a jumbo frame at the full mark, due-time wrap, and resets under traffic with an access in the first cycle after each | every run passes, and every cover point of these events is hit (`cp_zone_flip`, `cp_restart_by_pushout`, `cp_departure_after_pushout`, `cp_threshold_without_low`, `cp_fallback_discard`, `cp_jumbo_at_full_mark`, `cp_due_wrap`, `cp_reset_with_packets`) | `make test` (`zone_other` of the departure unit test, `pushout_restart`, `same_packet`, `no_low_packet`, `full_mark_jumbo`, `due_wrap`, `reset`, `reset_first_cycle`), `make coverage` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types | every value and access type as the header gives, both builds | `make test` (`register_header`) |
 | Line and branch coverage, cover points, mutants | 99.6 % of lines (529 of 531), 99.5 % of branches (773 of 777), 39 of 40 cover points (`cp_search_clear_race` missed, see `doc/known_issues.rst`). 28 of 30 mutants killed and 2 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
@@ -196,40 +196,23 @@ by the walker's search, which no test took, and this one has the assertion
 
 ### Timing
 
-`make synth` of the default build finishes synthesis in about 34 minutes with
-a peak of 1.5 GB, and its timing step in about 7 minutes with a peak of 6.5
-GB. The table below is from that run on the RTL of `1824725`, which differs
-from the RTL of this repository only in the insert logic of the head windows
-(WC corner, 2,604 ps, slacks in picoseconds).
+`make synth` and `make synth BUILD=min` ran on the RTL of `f159258`, which
+differs from this one only in the removal of an uninstantiated RAM wrapper
+(WC corner, 2,604 ps). `syn/README.md` gives the figures of every unit and
+the worst path of each failing group.
 
-| Unit | Cells | Into registers | Register to register | Into outputs |
-|---|---|---|---|---|
-| `sqm_admission` | 12,097 | +656.2 | +695.1 | - |
-| `sqm_calendar` | 1,250,559 | -1,058.9 | -1,058.9 | - |
-| `sqm_departure` | 557 | +950.8 | +1,062.3 | - |
-| `sqm_departure_apply` | 11,056 | +629.2 | +629.2 | +957.2 |
-| `sqm_departure_fetch` | 7,461 | +645.4 | +645.4 | - |
-| `sqm_departure_heads` | 8,267 | - | - | - |
-| `sqm_departure_refresh` | 9,216 | +85.7 | +85.7 | - |
-| `sqm_departure_tx` | 2,439 | +853.9 | +1,460.1 | +1,194.0 |
-| `sqm_due_queue` | 6,076 and 2 RAMs | +720.8 | +1,270.7 | - |
-| `sqm_edd` | 5,850 | -1,479.9 | -1,479.9 | - |
-| `sqm_head_window` (8 windows) | 406,952 | -1,664.5 | -1,664.5 | - |
-| `sqm_loss_calib` | 26,092 | +533.3 | +533.3 | - |
-| `sqm_pushout` | 3,227 | +771.5 | +1,362.0 | +1,165.5 |
-| `sqm_queue_mem` | 3,955 and 15 RAMs | -135.2 | -135.2 | +1,204.1 |
-| `sqm_regs` | 14,265 | +75.8 | +668.6 | +1,241.7 |
-| `sqm_virtual_time` | 7,654 | +590.5 | +590.5 | - |
-| `sqm_walker` | 4,410 | -276.1 | -276.1 | - |
-| whole block | 1,780,301 and 17 RAMs | -1,664.5 | -1,664.5 | -296.9 |
+| Build | Cells | Worst setup slack | Failing endpoints | Worst hold slack | Target |
+|---|---|---|---|---|---|
+| default | 1,770,179 and 17 RAMs | -1,566.5 ps | 159,408 of 173,514 | +48.3 ps | `make synth` |
+| minimum | 452,338 and 17 RAMs | -1,021.6 ps | 13,170 of 39,950 | +47.9 ps | `make synth BUILD=min` |
 
 The block misses timing. Every failing register path starts at `o_init_done`
 of `sqm_queue_mem` and runs through `sqm_departure_fetch`, a head window,
 `sqm_departure_apply` and `sqm_walker` in one cycle, and ends in another head
-window, in `sqm_edd`, in the calendar or in the walker. The output paths
-start at `i_rst_n`, which `sqm_regs` uses in its APB outputs without a
-register. `syn/README.md` gives the worst path of each group and the figures
-of the minimum build, which misses by 1,085.9 ps.
+window (-1,566.5 ps), in `sqm_edd` (-1,345.6 ps), in the calendar
+(-1,050.8 ps), in the walker (-268.0 ps) or in the queue memory
+(-127.1 ps). The output paths start at `i_rst_n`, which `sqm_regs` uses in
+its APB outputs without a register (-345.3 ps).
 
 The block is far larger than the 40,000 cells that the flow lays out whole,
 so `make pnr` takes it unit by unit, with `sqm_calendar` and

@@ -52,66 +52,63 @@ the worst path into each output port to the unit where it starts.
 
 ## Results
 
-`make synth` on the RTL of `1824725`, WC corner, 2,604 ps. Synthesis took 33
-minutes 47 seconds (1,816 s of CPU time, 1,252 s of it in ABC) with a peak of
-1.46 GB, and the timing step 6 minutes 37 seconds with a peak of 6.5 GB,
-with other jobs on the machine. The RTL has changed since in the insert logic
-of the head windows, and `make synth` has not run on it.
+`make synth` and `make synth BUILD=min` on the RTL of `f159258`, WC corner,
+2,604 ps, with other jobs on the machine. The later RTL of this repository
+differs from it only in the removal of an uninstantiated RAM wrapper.
 
 | Figure | Default build | Minimum build (`make synth BUILD=min`) |
 |---|---|---|
-| cells | 1,780,301 and 17 RAM black boxes | 454,770 and 17 RAM black boxes |
-| cell area | 226,302.8 um2 | not recorded |
-| worst setup slack | -1,664.5 ps | -1,085.9 ps |
-| failing setup endpoints | 159,408 of 173,514 | 12,478 of 39,950 (11,952 in the head windows, 522 in the calendar, 4 in `sqm_edd`) |
-| failing output ports | 37 | 0 |
-| worst hold slack | 48.3 ps | not recorded |
-| synthesis time | 33 min 47 s, 1.46 GB | 15 min 13 s (702 s of CPU time), 0.5 GB |
-| timing step | 6 min 37 s, 6.5 GB | 130 s, 1.7 GB |
+| cells | 1,770,179 and 17 RAM black boxes | 452,338 and 17 RAM black boxes |
+| cell area | 225,636.1 um2 | 57,299.4 um2 |
+| worst setup slack | -1,566.5 ps | -1,021.6 ps |
+| failing setup endpoints | 159,408 of 173,514 | 13,170 of 39,950 (11,952 in the head windows, 1,204 in the calendar, 4 in `sqm_edd`, 10 output ports) |
+| failing output ports | 37 | 10 (-1.4 ps) |
+| worst hold slack | 48.3 ps | 47.9 ps |
+| synthesis time | 29 min 35 s (1,744 s of CPU time) | 9 min 44 s (573 s of CPU time) |
+| timing step | 4 min 44 s | 65 s |
 
 | Unit | Cells | Area (um2) | RAMs | Endpoints | Failing | Into regs | Reg to reg | To outputs |
 |---|---|---|---|---|---|---|---|---|
-| `sqm_admission` | 12,097 | 1,688.9 | 0 | 1,838 | 0 | 656.2 | 695.1 | - |
-| `sqm_calendar` | 1,250,559 | 159,850.8 | 0 | 135,546 | 135,454 | -1058.9 | -1058.9 | - |
-| `sqm_departure` | 557 | 85.3 | 0 | 127 | 0 | 950.8 | 1062.3 | - |
-| `sqm_departure_apply` | 11,056 | 1,224.7 | 0 | 488 | 0 | 629.2 | 629.2 | 957.2 |
-| `sqm_departure_fetch` | 7,461 | 918.7 | 0 | 624 | 0 | 645.4 | 645.4 | - |
+| `sqm_admission` | 12,090 | 1,695.5 | 0 | 1,838 | 0 | 639.6 | 685.0 | - |
+| `sqm_calendar` | 1,250,559 | 159,850.0 | 0 | 135,546 | 135,454 | -1050.8 | -1050.8 | - |
+| `sqm_departure` | 557 | 85.3 | 0 | 127 | 0 | 938.7 | 1100.8 | - |
+| `sqm_departure_apply` | 11,056 | 1,224.7 | 0 | 488 | 0 | 635.5 | 635.5 | 956.6 |
+| `sqm_departure_fetch` | 7,461 | 918.7 | 0 | 624 | 0 | 651.8 | 651.8 | - |
 | `sqm_departure_heads` | 8,267 | 797.3 | 0 | 0 | 0 | - | - | - |
-| `sqm_departure_refresh` | 9,216 | 1,140.3 | 0 | 487 | 0 | 85.7 | 85.7 | - |
-| `sqm_departure_tx` | 2,439 | 345.8 | 0 | 478 | 0 | 853.9 | 1460.1 | 1194.0 |
-| `sqm_due_queue` | 6,076 | 844.6 | 2 | 1,135 | 0 | 720.8 | 1270.7 | - |
-| `sqm_edd` | 5,850 | 727.6 | 0 | 256 | 8 | -1479.9 | -1479.9 | - |
-| `sqm_head_window` | 406,952 | 50,772.0 | 0 | 24,144 | 23,904 | -1664.5 | -1664.5 | - |
-| `sqm_loss_calib` | 26,092 | 3,542.8 | 0 | 3,099 | 0 | 533.3 | 533.3 | - |
-| `sqm_pushout` | 3,227 | 463.6 | 0 | 615 | 0 | 771.5 | 1362.0 | 1165.5 |
-| `sqm_queue_mem` | 3,955 | 515.2 | 15 | 1,450 | 1 | -135.2 | -135.2 | 1204.1 |
-| `sqm_regs` | 14,265 | 1,906.7 | 0 | 1,922 | 0 | 75.8 | 668.6 | 1241.7 |
-| `sqm_virtual_time` | 7,654 | 949.6 | 0 | 732 | 0 | 590.5 | 590.5 | - |
-| `sqm_walker` | 4,410 | 510.0 | 0 | 431 | 4 | -276.1 | -276.1 | - |
+| `sqm_departure_refresh` | 9,216 | 1,140.3 | 0 | 487 | 0 | 93.8 | 93.8 | - |
+| `sqm_departure_tx` | 2,439 | 345.8 | 0 | 478 | 0 | 841.7 | 1469.4 | 1194.0 |
+| `sqm_due_queue` | 6,076 | 844.6 | 2 | 1,135 | 0 | 708.4 | 1278.8 | - |
+| `sqm_edd` | 5,850 | 727.6 | 0 | 256 | 8 | -1345.6 | -1345.6 | - |
+| `sqm_head_window` | 396,424 | 50,065.2 | 0 | 24,144 | 23,904 | -1566.5 | -1566.5 | - |
+| `sqm_loss_calib` | 26,092 | 3,542.8 | 0 | 3,099 | 0 | 594.5 | 594.5 | - |
+| `sqm_pushout` | 3,227 | 463.6 | 0 | 615 | 0 | 759.2 | 1370.1 | 1165.5 |
+| `sqm_queue_mem` | 3,955 | 515.2 | 15 | 1,450 | 1 | -127.1 | -127.1 | 1255.5 |
+| `sqm_regs` | 14,905 | 1,958.8 | 0 | 1,922 | 0 | 102.1 | 681.8 | 1206.5 |
+| `sqm_virtual_time` | 7,427 | 931.8 | 0 | 732 | 0 | 546.8 | 546.8 | - |
+| `sqm_walker` | 4,410 | 510.0 | 0 | 431 | 4 | -268.0 | -268.0 | - |
 | `sqm_top` | 168 | 18.9 | 0 | 0 | 0 | - | - | - |
-| `outputs` | 0 | 0.0 | 0 | 142 | 37 | -296.9 | 957.2 | -296.9 |
+| `outputs` | 0 | 0.0 | 0 | 142 | 37 | -345.3 | 956.6 | -345.3 |
 
 The failing endpoints of the default build fall in six groups. The table
 gives the worst path into each.
 
 | Endpoints | Worst slack | Start point | End point | Units crossed |
 |---|---|---|---|---|
-| 23,904 in the head windows | -1,664.5 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/g_window[0].u_window/g_entry[5].u_entry/o_entry[62]` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_walker`, `sqm_head_window` |
-| 8 in `sqm_edd` | -1,479.9 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/u_edd/o_head_valid[0]` | as above, then `sqm_edd` |
-| 135,454 in the calendar | -1,058.9 | `u_queue_mem/o_init_done` register | `u_calendar/g_plane[0].u_plane/o_block_word[11]` | as above up to `sqm_walker`, then `sqm_calendar` |
-| 4 in `sqm_walker` | -276.1 | `u_queue_mem/o_init_done` register | `u_departure/u_walker/ins_r[0][98]` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_walker` |
-| 1 in `sqm_queue_mem` | -135.2 | `u_queue_mem/o_init_done` register | `u_queue_mem/u_last.forward_r` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_queue_mem` |
-| 37 output ports | -296.9 | `i_rst_n` | `o_prdata[28]` | `sqm_regs` |
+| 23,904 in the head windows | -1,566.5 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/g_window[0].u_window/g_entry[7].u_entry/o_entry[62]` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_walker`, `sqm_head_window` |
+| 8 in `sqm_edd` | -1,345.6 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/u_edd/o_head_valid[0]` | as above, then `sqm_edd` |
+| 135,454 in the calendar | -1,050.8 | `u_queue_mem/o_init_done` register | `u_calendar/g_plane[0].u_plane/o_block_word[11]` | as above up to `sqm_walker`, then `sqm_calendar` |
+| 4 in `sqm_walker` | -268.0 | `u_queue_mem/o_init_done` register | `u_departure/u_walker/ins_r[0][98]` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_walker` |
+| 1 in `sqm_queue_mem` | -127.1 | `u_queue_mem/o_init_done` register | `u_queue_mem/u_last.forward_r` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_queue_mem` |
+| 37 output ports | -345.3 | `i_rst_n` | `o_prdata[31]` | `sqm_regs` |
 
 The first five are register-to-register paths through several units in one
-cycle. The worst leaves `o_init_done` on a net with a fanout of 106 in
-`sqm_departure` and passes `sqm_departure_fetch`, one head window,
-`sqm_departure_apply` and `sqm_walker` before the insert logic of another
-head window. The other four share its first part. The output paths start at
-`i_rst_n`, which `sqm_regs` uses combinationally in `o_prdata`, `o_pready`
-and `o_pslverr`, and have only 20 % of the period between the two port
-delays. The report names the worst three endpoints of each unit only, so the
-other endpoints of a group were not traced.
+cycle. The worst leaves `o_init_done` and passes `sqm_departure_fetch`, one
+head window, `sqm_departure_apply` and `sqm_walker` before the insert logic
+of another head window. The other four share its first part. The output
+paths start at `i_rst_n`, which `sqm_regs` uses combinationally in
+`o_prdata`, `o_pready` and `o_pslverr`, and have only 20 % of the period
+between the two port delays. The report names the worst three endpoints of
+each unit only, so the other endpoints of a group were not traced.
 
 Unit runs (`make synth UNIT=...`) took this synthesis CPU time on the RTL of
 `df737e5` (`sqm_head_window` on that of `3c06ae8`):
