@@ -462,8 +462,9 @@ make target and says so.
      - low
      - Writes are at least three slots apart, and a refresh ends in the phase
        B of slot j + 2. The text now says so.
-     - ``flow_table_load`` (a write every 1,000 cycles under load). No test
-       places two writes three slots apart.
+     - ``flow_table_close_writes`` (bursts of six writes to backlogged
+       flows, each completing three slots after the one before) and
+       ``flow_table_load`` (a write every 1,000 cycles under load).
    * - R39
      - It was not stated where the products of an entry fetched after a
        weight write come from, so a removal in slot j + 1 could use the new

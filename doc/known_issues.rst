@@ -116,9 +116,6 @@ Verification
   cannot happen at the top level, because searches are issued in phase A and
   clears in phase B. The calendar unit test reaches it, but coverage merges
   the top-level runs only.
-* No test places two flow-table writes three slots apart, the closest that
-  they can come (design review R38). ``flow_table_load`` writes every 1,000
-  cycles.
 * The conservation proof of ``make formal`` is bounded at 34 steps, which reaches only
   the first packets that leave the block. The narrowed proof of
   ``make formal-deep`` (``conservation_narrow_deep.sby``, 128 cells) passes

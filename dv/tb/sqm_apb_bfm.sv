@@ -128,6 +128,57 @@ module sqm_apb_bfm (
     busy = 0;
   endtask
 
+  // Run writes back to back, each setup phase in the cycle after the last
+  // completion, as APB4 allows without an idle cycle
+  task automatic write_burst(input logic [17:0] addresses[$], input logic [31:0] words[$],
+                             output bit refused[$], output bit aborted);
+    while (busy) @(posedge i_clk);
+    busy = 1;
+    aborted = 0;
+    refused.delete();
+    foreach (addresses[i]) begin
+      // Setup phase
+      next_psel = 1;
+      next_penable = 0;
+      next_pwrite = 1;
+      next_paddr = addresses[i];
+      next_pwdata = words[i];
+      next_pstrb = 4'hF;
+      next_pprot = 3'($urandom);
+      ->drive;
+      @(posedge i_clk);
+
+      // Access phase until ready
+      next_penable = 1;
+      ->drive;
+      forever begin
+        @(posedge i_clk);
+        if (!i_rst_n) begin
+          aborted = 1;
+          break;
+        end
+        if (i_pready) break;
+      end
+      if (aborted) break;
+      refused.push_back(i_pslverr);
+      if (verbose)
+        $display(
+            "[%0t] APB write 0x%05h data 0x%08h PSLVERR %0b (burst)",
+            $time,
+            addresses[i],
+            words[i],
+            i_pslverr
+        );
+    end
+
+    // Release the bus after the last completion
+    next_psel = 0;
+    next_penable = 0;
+    ->drive;
+    if (!aborted) @(posedge i_clk);
+    busy = 0;
+  endtask
+
   task automatic write(input logic [17:0] address, input logic [31:0] data, output bit slverr);
     logic [31:0] unused_data;
     bit aborted;

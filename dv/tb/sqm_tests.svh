@@ -1012,6 +1012,7 @@ initial begin
     "bucket_halves": test_bucket_halves();
     "flow_table_load": test_flow_table_load();
     "flow_table_first_cycle": test_flow_table_first_cycle();
+    "flow_table_close_writes": test_flow_table_close_writes();
     "waiting_weight_change": test_waiting(WAIT_WEIGHT);
     "waiting_class_change": test_waiting(WAIT_CLASS);
     "waiting_disable": test_waiting(WAIT_DISABLE);

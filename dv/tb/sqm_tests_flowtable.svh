@@ -570,3 +570,290 @@ task automatic test_waiting(int unsigned kind);  /*verilator no_inline_task*/
   end
   finish_test();
 endtask
+
+// Two flow-table writes complete at least three slots apart. The next access
+// phase begins two or three cycles after a completion, and the access must
+// complete in the second cycle of a slot three or four cycles later.
+localparam longint CLOSE_SPACING = 6;
+localparam int unsigned CLOSE_BURST = 6;
+localparam int unsigned CLOSE_ROUNDS = 40;
+localparam int unsigned CLOSE_PATTERNS = 5;
+
+// Write patterns of one burst
+localparam int unsigned CLOSE_ONE_FLOW = 0;
+localparam int unsigned CLOSE_LOW_PAIR = 1;
+localparam int unsigned CLOSE_HIGH_PAIR = 2;
+localparam int unsigned CLOSE_MIXED = 3;
+localparam int unsigned CLOSE_REFUSED = 4;
+
+// Flows of the test, two in each of classes 0 and 1 and one in every other class
+int unsigned close_flows[$];
+int unsigned close_class[$];
+int unsigned close_weight[$];
+int unsigned close_limit = 0;
+
+// Spacing reached between accepted writes to flows that hold packets
+longint close_min_spacing = -1;
+int unsigned close_pairs = 0;
+int unsigned close_pairs_one_flow = 0;
+int unsigned close_pairs_one_class = 0;
+int unsigned close_pairs_other = 0;
+int unsigned close_refused = 0;
+int unsigned close_served_rounds[CLOSE_PATTERNS];
+int unsigned close_served_flows = 0;
+
+function automatic string close_pattern_text(int unsigned pattern);
+  case (pattern)
+    CLOSE_ONE_FLOW: return "one flow";
+    CLOSE_LOW_PAIR: return "two flows of class 0";
+    CLOSE_HIGH_PAIR: return "two flows of class 1";
+    CLOSE_MIXED: return "mixed flows";
+    default: return "with refused class changes";
+  endcase
+endfunction
+
+function automatic string close_style_text(bit back_to_back);
+  if (back_to_back) return "back to back";
+  return "idle cycle between";
+endfunction
+
+// Index of the flow written by one write of a burst
+function automatic int unsigned close_pick(int unsigned pattern, int unsigned write);
+  case (pattern)
+    CLOSE_ONE_FLOW: return 0;
+    CLOSE_LOW_PAIR: return write % 2;
+    CLOSE_HIGH_PAIR: return 2 + write % 2;
+    CLOSE_MIXED: return $urandom % close_flows.size();
+    default: return write % 2;
+  endcase
+endfunction
+
+// New inverse weight, different from the current one
+function automatic int unsigned close_new_weight(int unsigned index);
+  int unsigned weight;
+  do weight = 64 + $urandom % (close_limit / 2); while (weight == close_weight[index]);
+  return weight;
+endfunction
+
+// Wait until every flow of the burst holds a few packets
+task automatic close_wait_backlog(int unsigned indices[$]);
+  longint start;
+  bit short;
+  start = now_cycle();
+  do begin
+    short = 0;
+    foreach (indices[i]) if (u_scoreboard.model.flow_count[close_flows[indices[i]]] < 4) short = 1;
+    if (short) @(posedge clk);
+    if (now_cycle() - start > 5000)
+      tb_fail($sformatf("cycle=%0d burst flows not backlogged for 5000 cycles", now_cycle()));
+  end while (short);
+endtask
+
+// One burst of writes, with or without an idle cycle between accesses
+task automatic close_round(int unsigned round, int unsigned pattern, bit back_to_back);
+  int unsigned indices[$];
+  logic [17:0] addresses[$];
+  logic [31:0] words[$];
+  bit refused[$];
+  bit aborted;
+  bit slverr;
+  bit planned_refusal[$];
+  longint starts[$];
+  longint ends[$];
+  longint first_slot;
+  longint spacing;
+  logic [31:0] data;
+  int unsigned index;
+  int unsigned served;
+
+  // Plan the writes
+  for (int unsigned write = 0; write < CLOSE_BURST; write++) begin
+    index = close_pick(pattern, write);
+    indices.push_back(index);
+    addresses.push_back(ADDR_FLOW + 18'(4 * close_flows[index]));
+    planned_refusal.push_back(pattern == CLOSE_REFUSED && write % 3 == 2);
+    if (planned_refusal[write]) begin
+      words.push_back(flow_word(1, (close_class[index] + 2) % NUM_CLASSES, close_weight[index]));
+    end else begin
+      close_weight[index] = close_new_weight(index);
+      words.push_back(flow_word(1, close_class[index], close_weight[index]));
+    end
+  end
+  close_wait_backlog(indices);
+
+  // Issue the burst
+  if (back_to_back) begin
+    u_apb.write_burst(addresses, words, refused, aborted);
+    if (aborted) tb_fail($sformatf("cycle=%0d burst cut by reset", now_cycle()));
+  end else begin
+    foreach (addresses[i]) begin
+      u_apb.access(1, addresses[i], words[i], 4'hF, data, slverr, aborted);
+      if (aborted) tb_fail($sformatf("cycle=%0d burst cut by reset", now_cycle()));
+      refused.push_back(slverr);
+    end
+  end
+  for (int unsigned i = CLOSE_BURST; i > 0; i--) begin
+    starts.push_back(u_apb.access_starts[u_apb.access_starts.size()-i]);
+    ends.push_back(u_apb.access_ends[u_apb.access_ends.size()-i]);
+  end
+
+  // Check each completion cycle and the spacing of each pair
+  foreach (ends[i]) begin
+    if (refused[i] != planned_refusal[i])
+      tb_fail($sformatf(
+              "cycle=%0d write %0d of flow %0d %s",
+              ends[i],
+              i,
+              close_flows[indices[i]],
+              refused[i] ? "refused" : "accepted"
+              ));
+    if (ends[i] - starts[i] < 3 || ends[i] - starts[i] > 4 ||
+        (ends[i] - longint'(INIT_CYCLES)) % 2 != 1)
+      tb_fail($sformatf(
+              "cycle=%0d flow-table write from cycle %0d completed outside a + 3 or a + 4 %s",
+              ends[i],
+              starts[i],
+              "in the second cycle of a slot"
+              ));
+    if (i == 0) continue;
+    spacing = ends[i] - ends[i-1];
+    if (spacing != CLOSE_SPACING)
+      tb_fail($sformatf(
+              "cycle=%0d write %0d completed %0d cycles after the previous one, expected %0d",
+              ends[i],
+              i,
+              spacing,
+              CLOSE_SPACING
+              ));
+    if (refused[i] || refused[i-1]) continue;
+    close_pairs++;
+    if (close_min_spacing < 0 || spacing < close_min_spacing) close_min_spacing = spacing;
+    if (indices[i] == indices[i-1]) close_pairs_one_flow++;
+    else if (close_class[indices[i]] == close_class[indices[i-1]]) close_pairs_one_class++;
+    else close_pairs_other++;
+  end
+  foreach (refused[i]) if (refused[i]) close_refused++;
+
+  // Count the written flows removed and restamped during the burst
+  first_slot = (ends[0] - 1 - longint'(INIT_CYCLES)) / 2;
+  served = 0;
+  foreach (indices[i]) begin
+    bit seen;
+    seen = 0;
+    for (int unsigned k = 0; k < i; k++) if (indices[k] == indices[i]) seen = 1;
+    if (seen) continue;
+    if (u_scoreboard.model.flow_count[close_flows[indices[i]]] == 0)
+      tb_fail(
+          $sformatf(
+          "cycle=%0d flow %0d holds no packet after the burst", now_cycle(), close_flows[indices[i]]
+          ));
+    if (u_scoreboard.model.removed_slot[close_flows[indices[i]]] >= first_slot) served++;
+  end
+  close_served_flows += served;
+  if (served != 0) close_served_rounds[pattern]++;
+  tb_note($sformatf(
+          "round %0d, %s, %s: writes complete from cycle %0d, %0d written flows restamped",
+          round,
+          close_pattern_text(
+              pattern
+          ),
+          close_style_text(
+              back_to_back
+          ),
+          ends[0],
+          served
+          ));
+endtask
+
+// Bursts of flow-table writes at the closest spacing to backlogged flows under overload
+task automatic test_flow_table_close_writes();  /*verilator no_inline_task*/
+  int unsigned flow;
+  int unsigned class_id;
+  int unsigned pattern;
+
+  wait_init();
+  write_ok(ADDR_CTRL, 1);
+  for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+    write_ok(ADDR_BUCKET_SHIFT + 18'(8 * c), 16);
+    write_ok(ADDR_DELAY_BOUND + 18'(8 * c), (c == 0) ? 0 : $urandom % 4000);
+  end
+  close_limit = weight_limit(16);
+
+  // Two flows in each of classes 0 and 1, one in every other class
+  for (int unsigned i = 0; i < NUM_CLASSES + 2; i++) begin
+    class_id = (i < 4) ? i / 2 : i - 2;
+    flow = fresh_flow();
+    close_flows.push_back(flow);
+    close_class.push_back(class_id);
+    close_weight.push_back(256 + $urandom % (close_limit / 4));
+    write_ok(ADDR_FLOW + 18'(4 * flow), flow_word(1, class_id, close_weight[i]));
+    u_fabric.flows.push_back(flow);
+    u_fabric.shares.push_back((i < 4) ? 4 : 1);
+  end
+
+  // Fill the buffer to the full mark behind a held MAC
+  u_fabric.length_mode = 2;
+  u_fabric.min_length = 64;
+  u_fabric.max_length = 160;
+  u_fabric.load_percent = 200;
+  u_fabric.burst_mean = 2;
+  u_bufmgr.busy_permille = 0;
+  u_mac.hold = 1;
+  u_fabric.running = 1;
+  tb_note($sformatf(
+          "%0d flows, filling %0d cells behind a held MAC", close_flows.size(), corner_full_mark));
+  while (u_scoreboard.model.occupancy < corner_full_mark) wait_cycles(100);
+  tb_note($sformatf("cycle %0d: full mark reached, MAC released", now_cycle()));
+
+  // Line rate with short stalls, so that departures and pushouts restamp the flows
+  u_mac.paced = 1;
+  u_mac.stall_permille = 5;
+  u_mac.max_stall = 20;
+  u_mac.hold = 0;
+  wait_cycles(500);
+
+  // Bursts with and without an idle cycle, a few slots apart
+  for (int unsigned round = 0; round < CLOSE_ROUNDS; round++) begin
+    pattern = (round / 2) % CLOSE_PATTERNS;
+    close_round(round, pattern, round % 2 == 1);
+    wait_cycles(20 + $urandom % 120);
+  end
+
+  $display(
+      "measured: smallest spacing of accepted flow-table writes %0d cycles (%0d slots), bound %0d",
+      close_min_spacing, close_min_spacing / 2, CLOSE_SPACING);
+  $display(
+      "measured: %0d pairs at that spacing, %0d on one flow, %0d on two flows of one class, %s",
+      close_pairs, close_pairs_one_flow, close_pairs_one_class,
+      $sformatf("%0d on flows of two classes", close_pairs_other));
+  $display("measured: %0d refused class changes, %0d written flows restamped during their burst",
+           close_refused, close_served_flows);
+  for (int unsigned p = 0; p < CLOSE_PATTERNS; p++)
+    $display(
+        "measured: %s, %0d of %0d rounds with a written flow restamped",
+        close_pattern_text(
+            p
+        ),
+        close_served_rounds[p],
+        CLOSE_ROUNDS / CLOSE_PATTERNS
+    );
+  $display("measured: %0d transmitted, %0d discarded, %0d full and %0d threshold pushouts",
+           u_scoreboard.tx_count, u_scoreboard.disc_count, u_scoreboard.reason_count[0],
+           u_scoreboard.reason_count[1]);
+
+  // Fail unless the run reached the corner
+  if (close_min_spacing < 0 || close_min_spacing > CLOSE_SPACING)
+    tb_fail($sformatf(
+            "smallest spacing of accepted writes %0d cycles, expected %0d",
+            close_min_spacing,
+            CLOSE_SPACING
+            ));
+  if (close_pairs_one_flow == 0 || close_pairs_one_class == 0)
+    tb_fail("no close pair on one flow or on two flows of one class");
+  for (int unsigned p = 0; p < CLOSE_PATTERNS; p++)
+    if (close_served_rounds[p] == 0)
+      tb_fail($sformatf("no written flow restamped during a burst %s", close_pattern_text(p)));
+  u_fabric.running = 0;
+  u_mac.paced = 0;
+  finish_test();
+endtask

@@ -155,6 +155,7 @@ the RTL of `d8623c5` on a loaded machine.
 | `walker_starved` | As `walker_contention` with spread and dense flows and random delay bounds, aimed at a window that shrinks while its search is pending (`+spread=N`, `+dense=N`, `+step_max=N`, `+shift=N`). |
 | `own_tail_refill` | One flow alone in class 0 whose new packet is stamped into the list it has just left, which must happen at least once. |
 | `flow_table_load` | A flow-table access every 1,000 cycles at 400 % load. Each must complete within the bound of section Handshakes while enqueues stay at one per slot. |
+| `flow_table_close_writes` | Forty bursts of six flow-table writes to backlogged flows while the buffer stays at the full mark, with and without an idle APB cycle between accesses. The writes go to one flow, to two flows of one class, to mixed flows, or include refused class changes. Each write must complete six cycles (three slots) after the one before, and the run fails if the smallest spacing of accepted writes is larger or no written flow is restamped during a burst of some pattern. |
 | `flow_table_first_cycle` | Flow-table accesses in the first cycle after the sweep with an enqueue in that cycle, then a `CTRL` write in cycle 0 after a reset with a descriptor and a flow-table read behind it. |
 | `waiting_weight_change`, `waiting_class_change`, `waiting_disable` | A weight, class or enable write while a descriptor of the flow waits, where the class change and the disable are refused. Six rounds then place the transfer from w - 5 to w around the write's completion w, which decides whether the descriptor takes the old or the new entry. |
 | `weight_backlog` | A backlogged flow's weight written from 256 to 1024 and then 128. Its byte share over 800 transmits must lie within 0.03 of its weight share, and rounds around the write check the slot from which stamps use the new weight. |
