@@ -38,7 +38,8 @@ Design
   stamp one slot earlier than the RTL forms it. ``zone_hold`` of
   ``make test`` builds the case and fails the fairness check, and both of
   its lines are listed in ``dv/tests/cases/known_failures.txt``. Elsewhere
-  the bound holds, with the worst pair at 0.87 of it in ``fairness``.
+  the bound holds, and in ``fairness`` no pair comes closer to it than 0.988
+  of the bound.
 * The EDD key of a class is the oldest due time of its buffered admissions,
   not the due time of its head packet, so the head of one class can leave
   after the head of another class that is due earlier (design review R32).
@@ -138,13 +139,14 @@ Verification
   arm of the head windows was removed, where all 30 seeds and all 16
   parameter-end lines pass. It has not run on the RTL of this release.
 * CI misses its aim of half an hour. ``.ci/run`` of this release took
-  57 minutes on six and then eight cores of a machine shared with
-  ``make long``, and the release before took 40 minutes on eight idle cores.
-  On two cores it needs at least 115 minutes, from the 230 minutes of CPU
-  time of the six-core run, so it is not well under the 120 minutes that CI
-  allows. No two-core run has finished (see the README). Most of the work is
-  in the coverage builds and runs of the regression, the top-level mutants
-  and the proofs, and none of it was moved out of CI.
+  53 minutes on eight cores of a machine shared with ``make long``, and the
+  release before took 40 minutes on eight idle cores. On two cores it needs
+  at least 121 minutes, from its 242 minutes of CPU time, so it does not
+  finish within the 120 minutes that CI allows. No two-core run has
+  finished (see the README). Most of the work is in the coverage builds and
+  runs of the regression, the top-level mutants, the unit builds, the proofs
+  and the elaboration of the default build, and none of it was moved out of
+  CI.
 
 Sign-off
 --------

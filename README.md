@@ -142,22 +142,18 @@ sped up the builds (`dv/unit/departure/run.sh` used 601 s of CPU time at
 `-O0`, 526 s at `-O1` and 518 s at `-Os`, measured on two cores).
 
 On this release `.ci/run` passed every target on a clean clone with an
-empty `HOME` in 57 minutes (3,421 s), with 221 minutes of user and 9 of
-system CPU time. It started on six cores (`taskset -c 2-7`) and was given
-all eight after 35 minutes. Runs of `make long` shared the machine, at an
-equal share for the first 47 minutes and at the lowest priority after that,
-so the time is longer than on an idle machine. The release before took 40
-minutes on eight idle cores and used 297 minutes of CPU time.
+empty `HOME` in 53 minutes (3,155 s), with 232 minutes of user and 10 of
+system CPU time (measured with `/usr/bin/time`). It ran on eight cores that
+seven runs of `make long` shared, so the time is longer than on an idle
+machine. The release before took 40 minutes on eight idle cores.
 
-A run limited to two cores (`taskset -c 0,1`, the same RTL and tests, other
-runs on the other six cores) was stopped after 85 minutes. By then
-`make lint` (177 s), `make elab` (4,332 s) and `make mutants` (4,799 s) had
-passed, `make formal` was in its last proof, and the regression of
-`make test` had not finished its three coverage builds, so all of its 140
-runs were still to go. The six-core run used 230 minutes of CPU time, so two
-cores need at least 115 minutes even when both stay busy throughout. A
-two-core run is therefore not well under the 120 minutes that CI allows
-(see `doc/known_issues.rst`), and no two-core run has finished.
+No run limited to two cores has finished. One on the RTL before this
+release (`taskset -c 0,1`) was stopped after 85 minutes, with `make lint`,
+`make elab` and `make mutants` passed, `make formal` in its last proof and
+the regression still in its coverage builds. At 242 minutes of CPU time,
+two cores need at least 121 minutes even when both stay busy throughout,
+so a two-core run does not finish within the 120 minutes that CI allows
+(see `doc/known_issues.rst`).
 
 ## Measured results
 
@@ -173,13 +169,13 @@ by the walker's search, which no test took, and this one has the assertion
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds and two `loss_ratio` lines of `flows_max` | 140 runs: 136 pass, 4 known failures (`min loss_ratio 1`, `flows_max loss_ratio 3`, and `zone_hold` on both builds, listed in `dv/tests/cases/known_failures.txt`) | `make test` in `.ci/run` (all lines of `dv/tests/cases/regress.txt`) |
+| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds and two `loss_ratio` lines of `flows_max` | 142 runs: 138 pass, 4 known failures (`min loss_ratio 1`, `flows_max loss_ratio 3`, and `zone_hold` on both builds, listed in `dv/tests/cases/known_failures.txt`) | `make test` in `.ci/run` (all lines of `dv/tests/cases/regress.txt`) |
 | Unit tests of the calendar and the departure, the departure against its own model with 16 cases on 8 classes with 1,024 buckets per zone and 4 classes with 4,096 | 6 and 39 runs pass | `make test` (`dv/unit/calendar/run.sh`, `dv/unit/departure/run.sh`) |
 | Removals per slot, one backlogged flow of 64-byte packets, MAC always ready | 1.0000 (10,000 in 20,000 cycles), both builds | `make test` (`lone_flow_rate`) |
 | Removals per slot, one flow per bucket in every class | 1.0000, both builds | `make test` (`one_flow_per_bucket`) |
 | Enqueues and departures per cycle, 64-byte packets offered every two cycles, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (one every 2.5804 cycles, 148.81 Mpps), both builds | `make test` (`rate_pushout`) |
 | Removals per slot, one flow of 64-byte packets above the full mark, MAC at 148.8 Mpps with short stalls | 1.0000, with 2,029 (default) and 2,001 (minimum) pushouts between two departures in 10,000 slots | `make test` (`lone_flow_pushout`) |
-| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | met, the worst pair at 0.87 of the bound on both builds (0.83 in `fairness_bucket_order`, the case of design review R13) | `make test` (`fairness`, `fairness_bucket_order`) |
+| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000 | met at every check. The largest spread of a pair is 0.988 (default) and 0.955 (minimum) of its bound, and the pair with the largest excess is at 0.87 of its bound on both builds. In `fairness_bucket_order` (design review R13) both figures are 0.833 | `make test` (`fairness`, `fairness_bucket_order`) |
 | A flow-table access every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles (30 reads and 30 writes), 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
 | Share of the transmitted bytes of a backlogged flow whose inverse weight is written from 256 to 1,024 and then to 128, against its weight share among four flows | 0.3540, 0.1203 and 0.5217 against 0.3529, 0.1200 and 0.5217 (default), 0.3534, 0.1205 and 0.5213 (minimum), and every stamp takes the new weight from slot j + 2 on | `make test` (`weight_backlog`) |
 | Weight write to a flow whose packets wait behind 8, 12 or 16 flows of its class, placed in every slot from before the walker fetches it to after its first restamp, and 40 writes under random traffic at 105 % load | every stamp matches the model, both builds | `make test` (`weight_unfetched`) |
