@@ -135,9 +135,6 @@ Verification
 * The departure unit testbench plays the admission unit, so it never sends
   an invalid descriptor, a threshold pushout or a candidate that waits for
   room.
-* ``make long`` ran on the RTL of ``866244d``, before the missed-insert
-  arm of the head windows was removed, where all 30 seeds and all 16
-  parameter-end lines pass. It has not run on the RTL of this release.
 * CI misses its aim of half an hour. ``.ci/run`` of this release took
   53 minutes on eight cores of a machine shared with ``make long``, and the
   release before took 40 minutes on eight idle cores. On two cores it needs

@@ -157,15 +157,16 @@ so a two-core run does not finish within the 120 minutes that CI allows
 
 ## Measured results
 
-Each figure names the make target that measured it. All were run on this
-machine, with `dv/run_regress.sh` on builds without coverage counters, which
-run the same lines as `make test`, unless a row says otherwise. The figures of
-`make test`, `make formal`, `make coverage` and `make mutants` were measured
-on the RTL of this repository. The others were measured on the RTL of
-`866244d`, which differs from it only in the insert logic of the head windows,
-unless the text names another commit. That RTL had an arm for an insert missed
-by the walker's search, which no test took, and this one has the assertion
-`a_walker_frontier` in its place (see `doc/known_issues.rst`).
+Each figure names the make target that measured it, and all were run on
+this machine. The figures of `make test`, `make formal`, `make coverage`,
+`make mutants` and `make walker-seeds` were measured on the RTL of this
+repository. `make long`, `make synth` and `make gate` ran on the RTL of
+`f159258`, which differs from it only in the removal of a RAM wrapper that
+no unit instantiated. `make loss` ran on the RTL of `866244d`, which differs
+from `f159258` only in the insert logic of the head windows. It had an arm
+for an insert missed by the walker's search, which no test took, where
+`f159258` has the assertion `a_walker_frontier` (see
+`doc/known_issues.rst`). `pnr/README.md` names the RTL of each layout.
 
 | Result | Figure | Target |
 |---|---|---|
@@ -188,7 +189,7 @@ by the walker's search, which no test took, and this one has the assertion
 | Corner cases of the requirements, one directed test each: a finish time in the other zone while the current zone holds a flow, a class that restarts while a pushout is in flight, departures and pushouts back to back on one class, as when both would take one packet, a low-priority discard due with no low-priority packet buffered, a jumbo frame at the full mark, due-time wrap, and resets under traffic with an access in the first cycle after each | every run passes, and every cover point of these events is hit (`cp_zone_flip`, `cp_restart_by_pushout`, `cp_departure_after_pushout`, `cp_threshold_without_low`, `cp_fallback_discard`, `cp_jumbo_at_full_mark`, `cp_due_wrap`, `cp_reset_with_packets`) | `make test` (`zone_other` of the departure unit test, `pushout_restart`, `same_packet`, `no_low_packet`, `full_mark_jumbo`, `due_wrap`, `reset`, `reset_first_cycle`), `make coverage` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types | every value and access type as the header gives, both builds | `make test` (`register_header`) |
 | Line and branch coverage, cover points, mutants | 99.6 % of lines (529 of 531), 99.5 % of branches (773 of 777), 39 of 40 cover points (`cp_search_clear_race` missed, see `doc/known_issues.rst`). 28 of 30 mutants killed and 2 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
-| Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds without resets, and the mixed parameter ends of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds | on the RTL of `866244d`: all 20 acceptance seeds, all 10 further seeds and all 16 parameter-end lines pass, 0 mismatches. The lines ran with `dv/run_regress.sh` in three parts, at 1,026 s to 4,113 s a seed on a loaded machine. They have not run on the RTL of this repository | `make long` |
+| Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds without resets, and the mixed parameter ends of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds | on the RTL of `f159258`: all 20 acceptance seeds, all 10 further seeds and all 16 parameter-end lines pass, 0 mismatches, in one run of 2 hours 38 minutes on seven jobs, at 1,121 s to 3,126 s a seed on a shared machine | `make long` |
 
 ### Timing
 

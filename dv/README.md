@@ -58,9 +58,10 @@ seeds of `make walker-seeds` per build.
 
 | Run | Result | RTL |
 |---|---|---|
-| `make long` | all 20 acceptance seeds, all 10 further seeds and all 16 lines of `params.txt` pass with 0 mismatches, at 1,026 s to 4,113 s a seed on a loaded machine (run in three parts with `dv/run_regress.sh`) | `866244d` |
+| `make long` | all 20 acceptance seeds, all 10 further seeds and all 16 lines of `params.txt` pass with 0 mismatches, at 1,121 s to 3,126 s a seed on a shared machine (one run on seven jobs) | `f159258` |
 
-`make long` has not run on later RTL. The README gives the results of
+The RTL of this repository differs from `f159258` only in the removal of a
+RAM wrapper that no unit instantiated. The README gives the results of
 `make loss` and `make walker-seeds`.
 
 ## Simulation speed
