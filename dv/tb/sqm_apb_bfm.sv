@@ -79,17 +79,10 @@ module sqm_apb_bfm (
     o_pprot = 0;
   end
 
-  // Run one access; aborted is set when a reset ends it
-  task automatic access (input bit write, input logic [17:0] address, input logic [31:0] data,
-                         input logic [3:0] strobe, output logic [31:0] read_data, output bit slverr,
-                         output bit aborted);
-    while (busy) @(posedge i_clk);
-    busy = 1;
+  // Drive the setup phase, then the access phase until ready or a reset
+  task automatic transfer(input bit write, input logic [17:0] address, input logic [31:0] data,
+                          input logic [3:0] strobe, output bit aborted);
     aborted = 0;
-    read_data = 0;
-    slverr = 0;
-
-    // Setup phase
     next_psel = 1;
     next_penable = 0;
     next_pwrite = write;
@@ -100,7 +93,6 @@ module sqm_apb_bfm (
     ->drive;
     @(posedge i_clk);
 
-    // Access phase until ready
     next_penable = 1;
     ->drive;
     forever begin
@@ -111,6 +103,19 @@ module sqm_apb_bfm (
       end
       if (i_pready) break;
     end
+  endtask
+
+  // Run one access; aborted is set when a reset ends it
+  task automatic access (input bit write, input logic [17:0] address, input logic [31:0] data,
+                         input logic [3:0] strobe, output logic [31:0] read_data, output bit slverr,
+                         output bit aborted);
+    while (busy) @(posedge i_clk);
+    busy = 1;
+    aborted = 0;
+    read_data = 0;
+    slverr = 0;
+
+    transfer(write, address, data, strobe, aborted);
     read_data = i_prdata;
     slverr = i_pslverr;
     if (verbose) begin
@@ -137,28 +142,7 @@ module sqm_apb_bfm (
     aborted = 0;
     refused.delete();
     foreach (addresses[i]) begin
-      // Setup phase
-      next_psel = 1;
-      next_penable = 0;
-      next_pwrite = 1;
-      next_paddr = addresses[i];
-      next_pwdata = words[i];
-      next_pstrb = 4'hF;
-      next_pprot = 3'($urandom);
-      ->drive;
-      @(posedge i_clk);
-
-      // Access phase until ready
-      next_penable = 1;
-      ->drive;
-      forever begin
-        @(posedge i_clk);
-        if (!i_rst_n) begin
-          aborted = 1;
-          break;
-        end
-        if (i_pready) break;
-      end
+      transfer(1, addresses[i], words[i], 4'hF, aborted);
       if (aborted) break;
       refused.push_back(i_pslverr);
       if (verbose)
