@@ -136,9 +136,8 @@ Verification
   an invalid descriptor, a threshold pushout or a candidate that waits for
   room.
 * CI misses its aim of half an hour. ``.ci/run`` of this release took
-  53 minutes on eight cores of a machine shared with ``make long``, and the
-  release before took 40 minutes on eight idle cores. On two cores it needs
-  at least 121 minutes, from its 242 minutes of CPU time, so it does not
+  35 minutes on eight cores. On two cores it needs at least 124 minutes,
+  from its 248 minutes of CPU time, so it does not
   finish within the 120 minutes that CI allows. No two-core run has
   finished (see the README). Most of the work is in the coverage builds and
   runs of the regression, the top-level mutants, the unit builds, the proofs

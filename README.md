@@ -142,16 +142,14 @@ sped up the builds (`dv/unit/departure/run.sh` used 601 s of CPU time at
 `-O0`, 526 s at `-O1` and 518 s at `-Os`, measured on two cores).
 
 On this release `.ci/run` passed every target on a clean clone with an
-empty `HOME` in 53 minutes (3,155 s), with 232 minutes of user and 10 of
-system CPU time (measured with `/usr/bin/time`). It ran on eight cores that
-seven runs of `make long` shared, so the time is longer than on an idle
-machine. The release before took 40 minutes on eight idle cores.
+empty `HOME` in 35 minutes (2,097 s) on eight cores, with 237 minutes of
+user and 11 of system CPU time (measured with `/usr/bin/time`).
 
 No run limited to two cores has finished. One on the RTL before this
 release (`taskset -c 0,1`) was stopped after 85 minutes, with `make lint`,
 `make elab` and `make mutants` passed, `make formal` in its last proof and
-the regression still in its coverage builds. At 242 minutes of CPU time,
-two cores need at least 121 minutes even when both stay busy throughout,
+the regression still in its coverage builds. At 248 minutes of CPU time,
+two cores need at least 124 minutes even when both stay busy throughout,
 so a two-core run does not finish within the 120 minutes that CI allows
 (see `doc/known_issues.rst`).
 
