@@ -105,6 +105,16 @@ module sqm_apb_bfm (
     end
   endtask
 
+  // Release the bus and idle one cycle, so that the next setup phase is not
+  // merged with this release
+  task automatic release_bus(input bit aborted);
+    next_psel = 0;
+    next_penable = 0;
+    ->drive;
+    if (!aborted) @(posedge i_clk);
+    busy = 0;
+  endtask
+
   // Run one access; aborted is set when a reset ends it
   task automatic access (input bit write, input logic [17:0] address, input logic [31:0] data,
                          input logic [3:0] strobe, output logic [31:0] read_data, output bit slverr,
@@ -125,12 +135,7 @@ module sqm_apb_bfm (
       $display("[%0t] APB %s 0x%05h data 0x%08h PSLVERR %0b", $time, kind, address,
                write ? data : read_data, slverr);
     end
-    // Idle one cycle so that the next setup phase is not merged with this release
-    next_psel = 0;
-    next_penable = 0;
-    ->drive;
-    if (!aborted) @(posedge i_clk);
-    busy = 0;
+    release_bus(aborted);
   endtask
 
   // Run writes back to back, each setup phase in the cycle after the last
@@ -154,13 +159,7 @@ module sqm_apb_bfm (
             i_pslverr
         );
     end
-
-    // Release the bus after the last completion
-    next_psel = 0;
-    next_penable = 0;
-    ->drive;
-    if (!aborted) @(posedge i_clk);
-    busy = 0;
+    release_bus(aborted);
   endtask
 
   task automatic write(input logic [17:0] address, input logic [31:0] data, output bit slverr);
