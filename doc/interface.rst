@@ -449,10 +449,21 @@ that stays backlogged after a removal stays visible, so its restamped head
 takes part in the next slot. Only visible flows can be class heads. A class
 has a head when it has a visible flow. A flow that is not yet visible still
 counts as packets of its class, so the class does not restart under it
-(step 5 of a removal), and its stamp is the one computed in the slot that made
-it backlogged. It is appended to the list of its bucket and half in that slot
-too, so it takes its place in the calendar order ahead of flows appended
-later, and is only skipped as a head until it is visible.
+(step 5 of a removal).
+
+Removals of the class can pass over a flow that is not yet visible and carry
+``V[c]`` beyond its stamp. Its finish time F is therefore checked once, at the
+end of slot ``k + VISIBLE_LATENCY - 1``, after the removal of that slot::
+
+   F = V[c]   if (F - V[c]) mod 2^48 >= 2^47
+   F          otherwise
+
+A raised stamp is never behind the virtual time of its class, so neither the
+flow nor the flows stamped after it gain or lose service from the wait. The
+flow is placed in the list of the bucket and half of this finish time, raised
+or not, in the insertion order of step 2 of slot k. It is therefore behind
+every flow appended to that list before that step and ahead of every flow
+appended after it, and it is only skipped as a head until it is visible.
 
 Calendar order
 ~~~~~~~~~~~~~~
@@ -476,27 +487,13 @@ head packet of a class is the head packet of that flow.
 Earliest due date
 ~~~~~~~~~~~~~~~~~
 
-Each class keeps the due times of its packets in a queue in admission order.
-Admission appends the due time of the admitted packet. Every removal from the
-class, by departure or by pushout, takes the oldest due time off the queue,
-whichever packet it removes. The queue therefore holds exactly as many due
-times as the class holds packets, and its oldest entry D can belong to a
-packet that has already left or to a flow that is not yet visible.
-
 The EDD key of a class that has a head is::
 
    key = clamp(signed32(D - now(k)), -2^30, 2^30 - 1)
 
-Step 1 picks the class with the smallest key, and ties go to the lowest class
-number. The packet that leaves is still the head packet of that class.
-
-The key does not depend on which flow is the head. A key taken from the head
-packet itself would hold a class back whenever its head flow has a short
-queue, and that flow would then take more than its rate share of the class's
-pushouts. When a single flow has fed a class since the class last emptied,
-the oldest due time is that of the head packet. Otherwise the key can be
-earlier or later than the due time of the head packet, so a head can leave
-after the head of another class that is due earlier.
+where D is the due time of the head packet of the class. Step 1 picks the
+class with the smallest key, and ties go to the lowest class number, so the
+head packet that leaves is the one that is due first.
 
 Discards
 --------
@@ -582,8 +579,7 @@ low, ``o_enq_ready``, ``o_tx_valid``, ``o_disc_valid`` and ``o_pready`` are
 low, so no port takes a transfer. The APB master must hold ``i_psel`` low
 while ``i_rst_n`` is low, so the setup phase of the first access can fall in
 cycle 0 at the earliest. Packets buffered before a reset are forgotten, and
-so are the entries of the transmit and discard queues and the due-time queues
-of the classes. The environment resets the packet buffer manager with the
+so are the entries of the transmit and discard queues. The environment resets the packet buffer manager with the
 block.
 
 During the sweep (cycles 0 to ``INIT_CYCLES - 1``) register accesses complete
@@ -765,16 +761,13 @@ Requests that meet
    * - Pushout of a class head while a flow that is not yet visible is the
        only other flow of the class
      - The class holds a packet after the removal, so it does not restart.
-       V takes the pushed-out finish time, and the waiting flow keeps the
-       stamp it was given.
+       V takes the pushed-out finish time, and the waiting flow's stamp is
+       raised to V if it then lies behind (see Visible flows).
    * - Pushout in slot k and departure in slot k + 1 on one class
-     - Two removals in order. The second takes the next head, and each
-       retires the oldest due time of the class.
+     - Two removals in order. The second takes the next head.
    * - Departure from a class and admission into it in one slot
-     - The departure retires the oldest due time of the class before the
-       admission appends the new one. When the class held one packet, it
-       has no head until the admitted packet's flow is visible, and its key
-       is then the due time of the admitted packet.
+     - When the class held one packet, it has no head until the admitted
+       packet's flow is visible.
    * - Invalid descriptor and pushout competing for the last discard credit
      - The invalid descriptor of step 2 takes it, and step 3 has none.
    * - Several flows in one half of a bucket
@@ -801,8 +794,8 @@ Requests that meet
      - Refused with ``o_pslverr``, as for a flow that holds packets.
    * - Delay bound write while the class holds packets
      - Applies to packets transferred after the write. Stored due times are
-       kept, so a lower bound reaches the key of the class only when the
-       due times admitted before the write have been retired.
+       kept, so a lower bound reaches the key of the class only when a
+       packet transferred after the write is its head packet.
    * - Reads of counters and status
      - A read returns the value at the end of the slot before the access
        completes, or at most one slot later. The order is free within that
