@@ -259,14 +259,18 @@ for any number of cycles.
 enable bit is set, the input queue has room, and no transfer took place in the
 previous cycle, so at most one descriptor is taken every two cycles.
 ``o_enq_ready`` can depend on nothing else, and it does not depend on
-``i_enq_valid``.
+``i_enq_valid``. A descriptor that leaves the input queue in step 2 of slot k
+frees its entry from cycle ``S(k) + 1``. The byte rate is not limited, so
+descriptors of any length can be sent at one every two cycles.
 
 APB follows APB4. Register accesses complete in their first access-phase
 cycle. A flow-table access (``FLOW[f]``, read or write, accepted or refused)
 whose access phase begins in cycle a completes in cycle a + 3 or a + 4,
 whatever the traffic on the streams, so ``o_pready`` is low for at most four
 cycles. An access phase that begins during the initialization sweep completes
-in cycle ``INIT_CYCLES + 3``.
+in cycle ``INIT_CYCLES + 3``. An access to a ``FLOW`` address at or above
+``NUM_FLOWS`` is an unmapped register access, so it completes in its first
+access-phase cycle.
 
 Cycles and slots
 ----------------
@@ -288,7 +292,11 @@ the written value in cycle w + 1, and it counts up by one per cycle from there.
 
 A configuration write that completes in cycle w is in force from cycle w + 1.
 Configuration "in force in cycle n" means the value that the last write
-completed before cycle n left.
+completed before cycle n left. Slot k uses ``THRESHOLD`` and
+``TARGET_RATIO`` as in force in cycle ``S(k)``, and ``BUCKET_SHIFT`` as in
+force in cycle ``S(k) + 1``. A write that completes in ``S(k)`` therefore
+first acts in slot k + 1 for the threshold and the target ratio, and in slot k
+for the bucket shift.
 
 Slot order
 ----------
@@ -592,7 +600,10 @@ Registers
 Registers are 32 bits wide at word addresses. A read of a reserved bit
 returns 0. A read of an unmapped address returns 0 with ``o_pslverr`` and
 sets ``ERROR``. A write to a read-only register or to an unmapped address is
-refused.
+refused. A write ignores the bits outside the writable fields of its register
+(bit 0 of ``STATUS`` among them), but ``BUCKET_SHIFT`` and ``DELAY_BOUND``
+compare the whole written value with their limits, so 0x8000_0005 is a bucket
+shift above 31.
 
 A refused write returns ``o_pslverr``, changes nothing and sets the sticky
 ``ERROR`` bit of ``STATUS``. These writes are refused:
@@ -605,9 +616,11 @@ A refused write returns ``o_pslverr``, changes nothing and sets the sticky
   the entry's, while the flow holds packets or has a descriptor waiting in
   the input queue (see Flow-table writes for the cycles). This holds for a
   flow that is already disabled too;
-* a bucket shift write above 31, or for a class that holds packets, or one
-  that lowers the bucket shift of a class that has an enabled flow (raising
-  it is always safe, because it only widens the zone);
+* a bucket shift write above 31, or for a class that holds packets after the
+  last slot that ended before the write completes (a write that completes in
+  ``S(k)`` or ``S(k) + 1`` is refused when the class held packets after slot
+  k - 1), or one that lowers the bucket shift of a class that has an enabled
+  flow (raising it is always safe, because it only widens the zone);
 * a delay bound of 2^30 or more.
 
 .. list-table:: Register map
@@ -779,7 +792,8 @@ Requests that meet
      - The descriptor takes the counter value before the write.
    * - Delay bound or bucket shift write and an enqueue transfer of an
        affected class within 8 cycles of each other
-     - Free. Either the old or the new value is used.
+     - Free. Either the old or the new value is used. Otherwise a stamp uses
+       the bucket shift in force for the slot that computes it.
    * - Flow-table write and an enqueue transfer of the flow
      - Exact, as Flow-table writes gives. A transfer in cycle ``w - 2`` or
        later, where the write completes in cycle w, is checked and classed
@@ -799,4 +813,5 @@ Requests that meet
    * - Reads of counters and status
      - A read returns the value at the end of the slot before the access
        completes, or at most one slot later. The order is free within that
-       window.
+       window. In the slot that loads LW, a ``DISCARD_COUNT`` read can also
+       return CNT after the load's clamp and before that slot's discard.
