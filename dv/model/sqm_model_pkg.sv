@@ -94,6 +94,11 @@ package sqm_model_pkg;
     longint from_slot;
   } weight_write_t;
 
+  typedef struct {
+    int unsigned flow;
+    longint slot;
+  } stamp_check_t;
+
   function automatic string entry_text(out_entry_t entry);
     return $sformatf(
         "handle=0x%05h length=%0d flow=%0d class=%0d reason=%0d (slot %0d)",
@@ -151,13 +156,17 @@ package sqm_model_pkg;
     int unsigned epoch[MAX_CLASSES];
     int unsigned class_packets[MAX_CLASSES];
 
-    // Due times of each class in admission order, one per buffered packet
-    int unsigned class_due[MAX_CLASSES][$];
-
     // Calendar: bucket lists keyed by class, zone, bucket and half
     int bucket_first[int];
     int bucket_last[int];
     int bucket_link[];
+
+    // Insertion order of each listed flow, which raised stamps keep
+    longint list_order[];
+    longint append_count;
+
+    // Stamps of flows not yet visible, checked against V at the end of a slot
+    stamp_check_t stamp_checks[$];
 
     // Flow state
     longint finish[];
@@ -177,6 +186,7 @@ package sqm_model_pkg;
     // Descriptor pool of buffered packets
     int unsigned desc_handle[];
     int unsigned desc_length[];
+    int unsigned desc_due[];
     int desc_next[];
     int free_desc[$];
 
@@ -230,6 +240,10 @@ package sqm_model_pkg;
     int unsigned stat_restart_then_admit;
     int unsigned stat_pushout_hidden;
     int unsigned stat_depart_hidden;
+
+    // Raised stamps, and those placed ahead of a flow already in their list
+    int unsigned stat_raise;
+    int unsigned stat_raise_ahead;
     int restart_class;
     int pushout_restart_class;
     longint pushout_restart_slot;
@@ -250,6 +264,7 @@ package sqm_model_pkg;
       cfg_weight = new[flows];
       stamp_weight = new[flows];
       bucket_link = new[flows];
+      list_order = new[flows];
       finish = new[flows];
       prev_finish = new[flows];
       prev_epoch = new[flows];
@@ -263,6 +278,7 @@ package sqm_model_pkg;
       left_slot = new[flows];
       desc_handle = new[cells];
       desc_length = new[cells];
+      desc_due = new[cells];
       desc_next = new[cells];
       reset();
     endfunction
@@ -285,7 +301,6 @@ package sqm_model_pkg;
         zone_cur[c] = 0;
         epoch[c] = 0;
         class_packets[c] = 0;
-        class_due[c].delete();
         meter[c] = 0;
         deficit[c] = 0;
         interval_admits[c] = 0;
@@ -302,6 +317,7 @@ package sqm_model_pkg;
         cfg_weight[f] = 0;
         stamp_weight[f] = 0;
         bucket_link[f] = -1;
+        list_order[f] = 0;
         finish[f] = 0;
         prev_finish[f] = 0;
         prev_epoch[f] = 0;
@@ -317,6 +333,8 @@ package sqm_model_pkg;
       weight_writes.delete();
       bucket_first.delete();
       bucket_last.delete();
+      append_count = 0;
+      stamp_checks.delete();
       stat_zone_hold = 0;
       free_desc.delete();
       for (int d = 0; d < num_cells; d++) free_desc.push_back(d);
@@ -349,6 +367,8 @@ package sqm_model_pkg;
       stat_restart_then_admit = 0;
       stat_pushout_hidden = 0;
       stat_depart_hidden = 0;
+      stat_raise = 0;
+      stat_raise_ahead = 0;
       restart_class = -1;
       pushout_restart_class = -1;
       pushout_restart_slot = -1;
@@ -479,6 +499,8 @@ package sqm_model_pkg;
     function void calendar_append(int unsigned flow, int unsigned class_id);
       int key;
       key = calendar_key(class_id, finish[flow]);
+      list_order[flow] = append_count;
+      append_count++;
       bucket_link[flow] = -1;
       if (bucket_first.exists(key)) begin
         bucket_link[bucket_last[key]] = flow;
@@ -487,6 +509,70 @@ package sqm_model_pkg;
         bucket_first[key] = flow;
         bucket_last[key]  = flow;
       end
+    endfunction
+
+    // Take a flow out of its list, given the flow ahead of it or -1
+    function void calendar_unlink(int flow, int key, int ahead);
+      if (ahead >= 0) begin
+        bucket_link[ahead] = bucket_link[flow];
+        if (bucket_last[key] == flow) bucket_last[key] = ahead;
+      end else if (bucket_last[key] == flow) begin
+        bucket_first.delete(key);
+        bucket_last.delete(key);
+      end else begin
+        bucket_first[key] = bucket_link[flow];
+      end
+    endfunction
+
+    // Put a flow into the list of its finish time at the place of its insertion order
+    function void calendar_place(int unsigned flow, int unsigned class_id);
+      int key;
+      int ahead;
+      int behind;
+      key = calendar_key(class_id, finish[flow]);
+      if (!bucket_first.exists(key)) begin
+        bucket_link[flow] = -1;
+        bucket_first[key] = flow;
+        bucket_last[key] = flow;
+        return;
+      end
+      ahead  = -1;
+      behind = bucket_first[key];
+      while (behind >= 0 && list_order[behind] < list_order[flow]) begin
+        ahead  = behind;
+        behind = (bucket_last[key] == behind) ? -1 : bucket_link[behind];
+      end
+      if (behind < 0) begin
+        bucket_link[flow] = -1;
+        bucket_link[bucket_last[key]] = flow;
+        bucket_last[key] = flow;
+        return;
+      end
+      stat_raise_ahead++;
+      bucket_link[flow] = behind;
+      if (ahead < 0) bucket_first[key] = flow;
+      else bucket_link[ahead] = flow;
+    endfunction
+
+    // Raise the stamp of a flow that is not yet visible when V[c] has passed it
+    function void check_stamp(int unsigned flow);
+      int unsigned class_id;
+      int key;
+      int ahead;
+      int listed;
+      class_id = flow_class[flow];
+      if (((finish[flow] - vtime[class_id]) & FIN_MASK) < (longint'(1) << 47)) return;
+      key = calendar_key(class_id, finish[flow]);
+      ahead = -1;
+      listed = bucket_first[key];
+      while (listed != int'(flow)) begin
+        ahead  = listed;
+        listed = bucket_link[listed];
+      end
+      calendar_unlink(flow, key, ahead);
+      finish[flow] = vtime[class_id];
+      calendar_place(flow, class_id);
+      stat_raise++;
     endfunction
 
     function int first_key_from(int start);
@@ -574,15 +660,7 @@ package sqm_model_pkg;
 
       // Unlink the head flow from its bucket
       flow = find_head(class_id, key, ahead);
-      if (ahead >= 0) begin
-        bucket_link[ahead] = bucket_link[flow];
-        if (bucket_last[key] == flow) bucket_last[key] = ahead;
-      end else if (bucket_last[key] == flow) begin
-        bucket_first.delete(key);
-        bucket_last.delete(key);
-      end else begin
-        bucket_first[key] = bucket_link[flow];
-      end
+      calendar_unlink(flow, key, ahead);
 
       // Take the packet off the flow
       removed_slot[flow] = slot;
@@ -601,9 +679,6 @@ package sqm_model_pkg;
       if (class_is_high(class_id)) high_cells -= cells;
       class_packets[class_id]--;
       free_desc.push_back(desc);
-
-      // Retire the oldest due time of the class, whichever packet left
-      void'(class_due[class_id].pop_front());
 
       // Advance the class virtual time
       fin = finish[flow];
@@ -647,12 +722,12 @@ package sqm_model_pkg;
       desc = free_desc.pop_front();
       desc_handle[desc] = entry.handle;
       desc_length[desc] = entry.length;
+      desc_due[desc] = entry.due;
       desc_next[desc] = -1;
       cells = cells_of(entry.length);
       occupancy += cells;
       if (class_is_high(class_id)) high_cells += cells;
       class_packets[class_id]++;
-      class_due[class_id].push_back(entry.due);
       interval_admits[class_id]++;
       admitted[class_id]++;
 
@@ -684,11 +759,20 @@ package sqm_model_pkg;
       finish[flow] = (base + longint'(entry.length) * longint'(weight_for_stamp(flow))) & FIN_MASK;
       visible_slot[flow] = longint'(slot) + VISIBLE_LATENCY;
       calendar_append(flow, class_id);
+      stamp_checks.push_back('{flow, longint'(slot) + VISIBLE_LATENCY - 1});
     endfunction
 
-    function longint edd_key(int unsigned class_id, int unsigned now);
+    // Due time of the head packet of a class, 0 without a head
+    function int unsigned head_due(int unsigned class_id);
+      int flow;
+      flow = head_flow(class_id);
+      if (flow < 0) return 0;
+      return desc_due[flow_head[flow]];
+    endfunction
+
+    function longint edd_key(int unsigned due, int unsigned now);
       int signed delta;
-      delta = int'(class_due[class_id][0] - now);
+      delta = int'(due - now);
       if (longint'(delta) > KEY_MAX) return KEY_MAX;
       if (longint'(delta) < KEY_MIN) return KEY_MIN;
       return longint'(delta);
@@ -759,6 +843,7 @@ package sqm_model_pkg;
       bit admitted_now;
       bit empty_admit;
       int best;
+      int head;
       longint best_key;
       longint key;
       out_entry_t entry;
@@ -788,8 +873,9 @@ package sqm_model_pkg;
         best = -1;
         best_key = 0;
         for (int c = 0; c < int'(num_classes); c++) begin
-          if (has_head(c)) begin
-            key = edd_key(c, now);
+          head = head_flow(c);
+          if (head >= 0) begin
+            key = edd_key(desc_due[flow_head[head]], now);
             if (best < 0 || key < best_key) begin
               best = c;
               best_key = key;
@@ -891,6 +977,12 @@ package sqm_model_pkg;
           if (loss_priority == 0) stat_low_discards++;
           else stat_high_discards++;
         end
+      end
+
+      // Check the stamps of flows that become visible in the next slot
+      while (stamp_checks.size() != 0 && stamp_checks[0].slot <= longint'(slot)) begin
+        check_stamp(stamp_checks[0].flow);
+        void'(stamp_checks.pop_front());
       end
 
       // Check the discard counter bound. A high discard leaves CNT above -1.0,

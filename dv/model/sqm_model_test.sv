@@ -256,8 +256,8 @@ module sqm_model_test;
     };
     expect_tx("earliest_due_date", order);
 
-    // The key of class 0 is the due time of A, its oldest admission, while its
-    // head is the younger C, so class 0 goes first, then B beats the due time of C
+    // The key of class 0 is the due time of its head C, not of the older A
+    // behind it, so B, due before C, leaves first
     $display("case class_due_order");
     events.delete();
     wr(10, 32'h4, 1);
@@ -273,9 +273,101 @@ module sqm_model_test;
     mac_open_cycle = 2400;
     run(3000);
     order = {
-      32'h100, 32'h101, 32'h102, 32'h103, 32'h104, 32'h105, 32'h106, 32'h107, 32'hC, 32'hB, 32'hA
+      32'h100, 32'h101, 32'h102, 32'h103, 32'h104, 32'h105, 32'h106, 32'h107, 32'hB, 32'hC, 32'hA
     };
     expect_tx("class_due_order", order);
+
+    // The slow flow's 1500 bytes in bucket 93 are due first, but the head of
+    // class 0 is the fast flow in bucket 0, due after the class 2 packet
+    $display("case edd_head_key");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(12, 32'h84, 22);
+    wr(14, 32'h80, 1000);
+    wr(16, 32'h90, 1000);
+    wr(INIT, 32'h10000, flow_word(1, 1, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 32'h40000));
+    wr(INIT + 2, 32'h10008, flow_word(1, 0, 16));
+    wr(INIT + 3, 32'h1000C, flow_word(1, 2, 256));
+    fillers(2100);
+    enq(2200, 1, 1500, 32'h51);
+    enq(2220, 3, 64, 32'h61);
+    enq(2240, 2, 64, 32'h71);
+    enq(2242, 2, 64, 32'h72);
+    mac_open_cycle = 2400;
+    run(3000);
+    order = {
+      32'h100,
+      32'h101,
+      32'h102,
+      32'h103,
+      32'h104,
+      32'h105,
+      32'h106,
+      32'h107,
+      32'h61,
+      32'h71,
+      32'h72,
+      32'h51
+    };
+    expect_tx("edd_head_key", order);
+
+    // P1 leaves in slot 101 and H in slot 102, so V passes the stamp of Y
+    // (slot 101). At the end of slot 102 Y is raised to 6,400,000 and placed
+    // in bucket 6 lower behind P's restamp of slot 101 and ahead of Z, which
+    // slot 102 stamped from V.
+    $display("case raise_order");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(INIT, 32'h10000, flow_word(1, 1, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 50000));
+    wr(INIT + 2, 32'h10008, flow_word(1, 0, 100000));
+    wr(INIT + 3, 32'h1000C, flow_word(1, 0, 256));
+    wr(INIT + 4, 32'h10010, flow_word(1, 0, 256));
+    fillers(2100);
+    enq(2200, 1, 64, 32'hA1);
+    enq(2202, 1, 65, 32'hA2);
+    enq(INIT + 2 * 100 - ENQ_LATENCY, 2, 64, 32'hB1);
+    enq(INIT + 2 * 101 - ENQ_LATENCY, 3, 64, 32'hC1);
+    enq(INIT + 2 * 102 - ENQ_LATENCY, 4, 64, 32'hD1);
+    enq(2260, 3, 64, 32'hC2);
+    enq(2262, 3, 64, 32'hC3);
+    enq(2264, 4, 64, 32'hD2);
+    mac_open_cycle   = 2400;
+    disc_open_cycle  = 0;
+    mac_single_takes = {INIT + 2 * 100, INIT + 2 * 101};
+    run(INIT + 2 * 104);
+    expect_value("stamp of P's restamp", model.finish[1], 6450000);
+    expect_value("raised stamp of Y", model.finish[3], 6400000);
+    expect_value("stamp of Z", model.finish[4], 6416384);
+    expect_value("V[0] after slot 102", model.vtime[0], 6400000);
+    expect_value("raised stamps", model.stat_raise, 1);
+    expect_value("raised stamps placed ahead of a listed flow", model.stat_raise_ahead, 1);
+    run(3000);
+    mac_single_takes.delete();
+    order = {
+      32'h100,
+      32'h101,
+      32'h102,
+      32'h103,
+      32'h104,
+      32'h105,
+      32'h106,
+      32'h107,
+      32'hA1,
+      32'hB1,
+      32'hA2,
+      32'hC1,
+      32'hD1,
+      32'hC2,
+      32'hD2,
+      32'hC3
+    };
+    expect_tx("raise_order", order);
+    if (tx_slots.size() == order.size()) begin
+      expect_value("slot of P1", tx_slots[8], 101);
+      expect_value("slot of H", tx_slots[9], 102);
+    end
 
     // Invalid descriptors of every reason
     $display("case invalid");
@@ -430,6 +522,10 @@ module sqm_model_test;
       expect_value("slot of A5", tx_slots[12], 181);
       expect_value("slot of B1", tx_slots[14], 183);
     end
+
+    // B1 was stamped 81,984 after A5, and A6 carried V to 98,304 in slot 182
+    expect_value("previous finish of B, raised", model.prev_finish[2], 98304);
+    expect_value("raised stamps", model.stat_raise, 1);
 
     // A class emptied by a departure restarts before a new flow is stamped in the same slot
     $display("case restart_and_arrival");
