@@ -1021,6 +1021,11 @@ initial begin
     "loss_ratio": test_loss_ratio();
     "register_header": test_register_header();
     "reset_first_cycle": test_reset_first_cycle();
+    "list_reentry": test_list_reentry();
+    "pending_pass_over": test_pending_pass_over();
+    "fairness_arrival": test_fairness_arrival();
+    "refused_class_pv": test_refused_class_pv();
+    "edd_head_key": test_edd_head_key();
     default: run_sched_test(name);
   endcase
 end

@@ -320,8 +320,8 @@ task automatic test_bound_change();  /*verilator no_inline_task*/
   u_fabric.send(flow_c, 64, 32'hC0001);
   wait_cycles(20);
 
-  // New bound, then a packet that becomes the class head. Class 0 keeps the
-  // due time of A as its key, so C leaves first.
+  // New bound, then a packet that becomes the class head. Its due time is
+  // the key of class 0, so B leaves first, then C ahead of A.
   write_ok(ADDR_DELAY_BOUND + 0, 0);
   wait_cycles(20);
   u_fabric.send(flow_b, 64, 32'hB0000);
@@ -329,14 +329,14 @@ task automatic test_bound_change();  /*verilator no_inline_task*/
   if (u_scoreboard.model.head_flow(0) != int'(flow_b))
     tb_fail($sformatf("cycle=%0d B is not the head of class 0", now_cycle()));
   tb_note($sformatf(
-          "cycle %0d: key due of class 0 %0d, of class 2 %0d",
+          "cycle %0d: head due time of class 0 %0d, of class 2 %0d",
           now_cycle(),
-          u_scoreboard.model.class_due[0][0],
-          u_scoreboard.model.class_due[2][0]
+          u_scoreboard.model.head_due(0),
+          u_scoreboard.model.head_due(2)
           ));
   u_mac.hold = 0;
   while (u_scoreboard.tx_log.size() < 13) @(posedge clk);
-  expected = {32'hC0000, 32'hC0001, 32'hB0000, 32'hA0000, 32'hA0001};
+  expected = {32'hB0000, 32'hC0000, 32'hC0001, 32'hA0000, 32'hA0001};
   seen = u_scoreboard.tx_log[8:12];
   tb_note({"order:", handle_list(seen)});
   if (seen != expected) tb_fail({"order after the bound change differs:", handle_list(seen)});

@@ -211,5 +211,6 @@ module tb_top
   `include "sqm_tests_zone.svh"
   `include "sqm_tests_header.svh"
   `include "sqm_tests_reset.svh"
+  `include "sqm_tests_order.svh"
 
 endmodule

@@ -108,6 +108,7 @@ the RTL of `d8623c5` on a loaded machine.
 | `+target=N`, `+mix_percent=N` | `loss_ratio` target ratio, written to `TARGET_RATIO` as N x 256 (8), and low-to-high offered mix in percent (100) |
 | `+high_discards=N`, `+warmup_intervals=N` | `loss_ratio` high-priority discards that close the window (4000), and load intervals before it opens (3) |
 | `+no_share_check` | `loss_ratio` reports the flow-share error without failing on it |
+| `+phase_cycles=N` | `fairness_arrival` cycles of each MAC pattern (20000) |
 | `+verilator+rand+reset+2` | start from random flop values |
 
 ## Tests
@@ -124,7 +125,7 @@ the RTL of `d8623c5` on a loaded machine.
 | `due_wrap` | The cycle counter is written near 2^32, near 2^31 and at random while packets wait, so that due times wrap and EDD keys clamp. |
 | `config_change` | Delay bounds and weights rewritten under traffic, class changes on drained and busy flows (refused on busy ones), and flows disabled and enabled again. |
 | `class_move` | An idle flow moves class, refills within one bucket, and is disabled and enabled again. |
-| `bound_change` | A delay bound written while its class holds packets, which keeps the due time of its oldest admission as its key. |
+| `bound_change` | A delay bound written while its class holds packets, then a packet under the new bound that becomes the class head and leaves first by its own due time. |
 | `full_mark` | Occupancy brought exactly to the full mark, jumbos sent on top until the discard credits run out, then the buffer filled exactly so that the next descriptor waits. |
 | `full_mark_jumbo` | A jumbo frame on top of occupancy just below, at and just above the full mark. |
 | `mark_recovers` | The buffer exactly at the mark, then departures in every slot carry occupancy above the mark and back. |
@@ -163,6 +164,11 @@ the RTL of `d8623c5` on a loaded machine.
 | `weight_unfetched` | Weight writes to a flow whose packets wait outside the head window, placed in every slot around the walker's fetch and its first restamp, then 40 writes under random traffic. |
 | `zone_hold` | A new flow stamped into zone 0 while the only visible flow lies in zone 1, in twelve rounds. It expects the class to be held while the new flow is not yet visible (design review R30), which the specification and the RTL do not do, so it is a known failure. |
 | `shift_after_disable` | A bucket shift may be lowered only once its class has no enabled flow left (in `mutant_tests.txt`). |
+| `list_reentry` | Flows 200 to 225 in class 2 (class 4 where the build has it) at bucket shift 20, with the inverse weights of a mix that once left a list's bucket first naming a flow that had left the list. Flows 200 to 219 get two 64-byte packets behind a stalled MAC, then 64-byte packets arrive every two cycles with the MAC ready in bursts (30 cycles on, 60 off on average). A monitor of the model's calendar counts lists whose first flow left while they kept flows, lists that then lost every entry among the first eight of the class, and lists reached again after that. |
+| `pending_pass_over` | With two transmit credits left, H (w 256,000, 1,500 bytes) is admitted alone in slot k and Y and Z (w 256, 64 bytes) in slots k + 1 and k + 2, so that H leaves in slot k + 2 and carries V past the stamp of Y. Y then gets a 1,518-byte packet every two cycles with the MAC ready with probability 0.4. The bucket shift is 20, or the smallest that takes H's weight (22 on `min`). The fairness of H, Y and Z is checked on every removal, and the model must have raised a stamp. |
+| `fairness_arrival` | 64 flows of class 0 at inverse weights 256 x 1000^(i/63) and the smallest bucket shift that the largest allows. Packets of 64 to 1,518 bytes arrive at one descriptor every two cycles from the start, drawn in proportion to the rates, with the MAC ready with probability 0.3 for 20,000 cycles and then 40 cycles in every 80 for 20,000 more (`+phase_cycles=N`). The fairness check runs on every removal. |
+| `refused_class_pv` | Flow A (w 5,000) empties with Fp = 320,000 ahead of flow B (w 1), and a write to A that would clear Pv is refused: a class change to class 2 or 1 or a disable while A's next packet, transferred in S(j) - 4, waits at the write in S(j) + 1, or a class change with weight zero, with a step above the zone or with a strobe low. A's next packet must be stamped 640,000 from Fp, behind B's packets in the lower half of bucket 0. |
+| `edd_head_key` | Delay bounds of 1,000 cycles for classes 0 and 2. Behind a full transmit queue a slow flow of class 0 (w 0x40000) sends 1,500 bytes, class 2 a 64-byte packet 20 cycles later, and a fast flow of class 0 (w 16) two 64-byte packets 20 cycles after that. Class 2's packet is due before the head packet of class 0 and must leave first. |
 
 ## Checks
 
@@ -203,8 +209,9 @@ Lmax is the largest packet of the flow so far and 2^K the bucket width of the
 class. A failing run prints the largest excess, the pair and the interval. A
 descriptor that waits for admission or in the transmit queue still counts at
 the ports, so a backlog also ends when the model holds no packet of the flow,
-and restarts at its next removal. `zone_hold` starts a period in the slot
-that admits the flow's first packet instead.
+and restarts at its next removal. `zone_hold`, `pending_pass_over` and
+`fairness_arrival` start a period in the slot that admits the flow's first
+packet instead.
 
 ## Loss accuracy
 
@@ -320,7 +327,12 @@ the build parameters, and `dv/model/sqm_model_test.sv` runs it on directed
 cases with hand-computed results. The model keeps two lists per bucket and
 orders a class by zone, bucket and half, then by insertion. A flow that is
 not yet visible is skipped when the model looks for the head, so it can
-overtake flows inserted behind it once visible. A descriptor is checked
+overtake flows inserted behind it once visible. Every append to a list takes
+a rising insertion number. At the end of slot k + 1 the model raises the
+stamp of a flow admitted in slot k to V when V has passed it, and moves the
+flow to the list of the raised finish time at the place that its number
+gives. Each descriptor keeps its due time, and the EDD key of a class is the
+due time of its head packet. A descriptor is checked
 against the flow entry left by the writes that complete up to two cycles
 after its transfer. The model steps slot j in the cycle before S(j), so a
 write that completes in S(j) + 1 finds slot j applied. A stamp computed in
