@@ -315,8 +315,8 @@ task automatic test_list_reentry();  /*verilator no_inline_task*/
 endtask
 
 // H is admitted alone in slot k, Y in k + 1 and Z in k + 2. H leaves in slot
-// k + 2 and carries V past the stamp of Y, which must not then take the
-// service that Z is owed.
+// k + 2 and carries V past the stamp of Y, and Y leaves in k + 3 and refills.
+// Y must not then take the service that Z is owed.
 task automatic test_pending_pass_over();  /*verilator no_inline_task*/
   int unsigned flow_h;
   int unsigned flow_y;
@@ -377,9 +377,7 @@ task automatic test_pending_pass_over();  /*verilator no_inline_task*/
     order_send_at(t0 + 4, flow_z, 64, "Z");
   join
 
-  // Y gets a 1518-byte packet every two cycles, the MAC is ready with probability 0.4
-  order_ready_permille = 400;
-  order_mac_mode = ORDER_MAC_RANDOM;
+  // Y gets a 1518-byte packet every two cycles
   u_fabric.flows.push_back(flow_y);
   u_fabric.shares.push_back(1);
   u_fabric.length_mode = 1;
@@ -399,6 +397,13 @@ task automatic test_pending_pass_over();  /*verilator no_inline_task*/
                 ));
       end
       u_fabric.quiesce();
+    end
+    begin
+      // Keep the MAC stalled until Y's second packet and Z are both visible,
+      // then make it ready with probability 0.4
+      order_wait_cycle(order_slot_start(slot_k + 8) - 3, "MAC release");
+      order_ready_permille = 400;
+      order_mac_mode = ORDER_MAC_RANDOM;
     end
     begin
       // Check the slots before Y's second packet is admitted
