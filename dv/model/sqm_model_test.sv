@@ -593,8 +593,33 @@ module sqm_model_test;
     expect_value("V[0]", model.vtime[0], 16384);
     expect_value("E[0]", model.epoch[0], 0);
     expect_value("finish of B", model.finish[3], 32768);
+    expect_value("raised stamps", model.stat_raise, 0);
     expect_value("CNT", model.discard_count, 32'h1_0000);
     expect_value("occupancy", model.occupancy, 1976);
+
+    // The same pushout with B stamped 8,192 at w = 128, behind the pushed-out
+    // finish time, so B is raised to V = 16,384 at the end of the next slot
+    $display("case pushout_raise");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(INIT, 32'h10000, flow_word(1, 3, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
+    wr(INIT + 2, 32'h10008, flow_word(1, 1, 256));
+    wr(INIT + 3, 32'h1000C, flow_word(1, 0, 128));
+    fillers(2100);
+    enq(2200, 1, 64, 32'hA1);
+    for (int unsigned i = 0; i < 54; i++) enq(2202 + 2 * i, 2, 9216, 32'h1000 + i);
+    enq(2310, 2, 7936, 32'h1036);
+    enq(2312, 3, 64, 32'hB1);
+    mac_open_cycle = 100000;
+    run(3000);
+    handles = {32'hA1};
+    reasons = {REASON_PUSHOUT_FULL};
+    classes = {0};
+    expect_disc("pushout_raise", handles, reasons, classes);
+    expect_value("V[0]", model.vtime[0], 16384);
+    expect_value("finish of B", model.finish[3], 16384);
+    expect_value("raised stamps", model.stat_raise, 1);
 
     // Two lists per bucket: the lower half leaves before the upper half
     $display("case bucket_halves");
