@@ -533,7 +533,7 @@ package sqm_model_pkg;
       if (!bucket_first.exists(key)) begin
         bucket_link[flow] = -1;
         bucket_first[key] = flow;
-        bucket_last[key] = flow;
+        bucket_last[key]  = flow;
         return;
       end
       ahead  = -1;

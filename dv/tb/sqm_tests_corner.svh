@@ -331,8 +331,12 @@ task automatic test_bound_change();  /*verilator no_inline_task*/
   tb_note($sformatf(
           "cycle %0d: head due time of class 0 %0d, of class 2 %0d",
           now_cycle(),
-          u_scoreboard.model.head_due(0),
-          u_scoreboard.model.head_due(2)
+          u_scoreboard.model.head_due(
+              0
+          ),
+          u_scoreboard.model.head_due(
+              2
+          )
           ));
   u_mac.hold = 0;
   while (u_scoreboard.tx_log.size() < 13) @(posedge clk);

@@ -83,8 +83,9 @@ always @(negedge clk) begin
       ORDER_MAC_RANDOM: u_mac.hold = ($urandom % 1000) >= order_ready_permille;
       ORDER_MAC_BURSTS: begin
         if (order_burst_left == 0) begin
-          order_burst_on   = !order_burst_on;
-          order_burst_left = order_burst_length(order_burst_on ? order_on_cycles : order_off_cycles);
+          order_burst_on = !order_burst_on;
+          order_burst_left =
+              order_burst_length(order_burst_on ? order_on_cycles : order_off_cycles);
         end
         order_burst_left--;
         u_mac.hold = !order_burst_on;
@@ -140,7 +141,7 @@ function automatic int reentry_rank(int key);
   int place;
   bit zone;
   place = key % int'(4 * BUCKETS_PER_ZONE);
-  zone = place >= int'(2 * BUCKETS_PER_ZONE);
+  zone  = place >= int'(2 * BUCKETS_PER_ZONE);
   return ((zone != u_scoreboard.model.zone_cur[reentry_class]) ? int'(2 * BUCKETS_PER_ZONE) : 0) +
       place % int'(2 * BUCKETS_PER_ZONE);
 endfunction
@@ -218,8 +219,11 @@ always @(negedge clk) begin
           end
           reentry_dropped[key] = 0;
           reentry_held[key] = 1;
-        end else if (reentry_held[key] && reentry_window.size() == REENTRY_DEPTH &&
-                     reentry_rank(reentry_window[REENTRY_DEPTH-1]) < reentry_rank(key)) begin
+        end else if (reentry_held[key] && reentry_window.size() == REENTRY_DEPTH && reentry_rank(
+                reentry_window[REENTRY_DEPTH-1]
+            ) < reentry_rank(
+                key
+            )) begin
           reentry_held[key] = 0;
           reentry_dropped[key] = 1;
           reentry_drop_count++;
@@ -284,7 +288,7 @@ task automatic test_list_reentry();  /*verilator no_inline_task*/
   u_mac.stall_permille = 0;
   u_mac.hold = 1;
   for (int unsigned round = 0; round < 2; round++)
-  for (int unsigned i = 0; i < 20; i++) u_fabric.send_any(200 + i, 64);
+    for (int unsigned i = 0; i < 20; i++) u_fabric.send_any(200 + i, 64);
   wait_cycles(20);
   tb_note($sformatf(
           "cycle %0d: %0d packets buffered, MAC in bursts from now",
@@ -302,7 +306,7 @@ task automatic test_list_reentry();  /*verilator no_inline_task*/
   order_mac_mode = ORDER_MAC_BURSTS;
   run_traffic(packets);
   order_mac_mode = ORDER_MAC_DIRECT;
-  reentry_watch = 0;
+  reentry_watch  = 0;
   tb_note($sformatf(
           "%0d lists lost their first flow while keeping others, %0d of them lost %s, %0d %s",
           reentry_stale_count,
@@ -365,8 +369,8 @@ task automatic test_pending_pass_over();  /*verilator no_inline_task*/
   for (int i = 0; i < 6; i++) u_fabric.send_any(flow_w, 64);
   wait_cycles(40);
   if (tx_credits_free() != 2)
-    tb_fail($sformatf("cycle=%0d %0d transmit credits free, expected 2", now_cycle(),
-                      tx_credits_free()));
+    tb_fail($sformatf(
+            "cycle=%0d %0d transmit credits free, expected 2", now_cycle(), tx_credits_free()));
 
   // H, Y and Z two cycles apart
   slot_k = order_slot_now() + 10;
@@ -582,7 +586,7 @@ task automatic test_refused_class_pv();  /*verilator no_inline_task*/
   tb_note($sformatf("A %0d at w 5000, B %0d at w 1, bucket shift 20", flow_a, flow_b));
   u_fabric.flows.push_back(flow_b);
   u_fabric.shares.push_back(1);
-  u_fabric.length_mode = 1;
+  u_fabric.length_mode  = 1;
   u_fabric.fixed_length = 64;
   u_fabric.load_percent = 400;
 
@@ -651,8 +655,8 @@ task automatic test_refused_class_pv();  /*verilator no_inline_task*/
               write_end
               ));
     if (!slverr)
-      tb_fail($sformatf("cycle=%0d round %0d: write of %s accepted", now_cycle(), round,
-                        refuse_text(kind)));
+      tb_fail($sformatf(
+              "cycle=%0d round %0d: write of %s accepted", now_cycle(), round, refuse_text(kind)));
 
     // MAC always ready, B goes on for a while
     u_mac.hold = 0;
@@ -692,9 +696,9 @@ task automatic test_edd_head_key();  /*verilator no_inline_task*/
   write_ok(ADDR_BUCKET_SHIFT, shift);
   write_ok(ADDR_DELAY_BOUND, 1000);
   write_ok(ADDR_DELAY_BOUND + 16, 1000);
-  flow_slow = fresh_flow();
-  flow_fast = fresh_flow();
-  flow_other = fresh_flow();
+  flow_slow   = fresh_flow();
+  flow_fast   = fresh_flow();
+  flow_other  = fresh_flow();
   flow_filler = fresh_flow();
   write_ok(ADDR_FLOW + 18'(4 * flow_slow), flow_word(1, 0, 32'h40000));
   write_ok(ADDR_FLOW + 18'(4 * flow_fast), flow_word(1, 0, 16));
@@ -722,8 +726,12 @@ task automatic test_edd_head_key();  /*verilator no_inline_task*/
   tb_note($sformatf(
           "cycle %0d: head due times of class 0 %0d and class 2 %0d",
           now_cycle(),
-          u_scoreboard.model.head_due(0),
-          u_scoreboard.model.head_due(2)
+          u_scoreboard.model.head_due(
+              0
+          ),
+          u_scoreboard.model.head_due(
+              2
+          )
           ));
   u_mac.hold = 0;
   while (u_scoreboard.tx_log.size() < 12) @(posedge clk);
