@@ -40,13 +40,6 @@ Design
   its lines are listed in ``dv/tests/cases/known_failures.txt``. Elsewhere
   the bound holds, and in ``fairness`` no pair comes closer to it than 0.988
   of the bound.
-* The EDD key of a class is the oldest due time of its buffered admissions,
-  not the due time of its head packet, so the head of one class can leave
-  after the head of another class that is due earlier (design review R32).
-  The requirements ask for the earliest class head. The key was changed
-  because the key taken from the head packet steered the pushouts of a class
-  onto flows with short queues (R31). The model's test ``class_due_order``
-  checks the order that the key gives.
 * Each flow's share of its class's discards is within 5 % of its rate share
   only on average. In ``make loss`` the worst flow of a point misses by 5.1 %
   to 18.3 % at 34 of the 42 points and meets it at 8 (see Loss accuracy in
@@ -71,8 +64,6 @@ Design
   below 1.0 it can reach below -LW (down to -1.0), so the requirement's
   invariant (within one loss weight of zero) holds only for LW of 1.0 or more.
   The scoreboard of ``make test`` checks the wider range after every slot.
-* The descriptor table and every head window entry still carry the due time
-  of each packet, although the EDD key reads the class due queues.
 * The calendar keeps a bit for each half of a bucket (131,072 flip-flops at
   full size, against the 65,536 of one bit per bucket), because one bit per
   bucket would need a third copy of bucket last for the searches and clears

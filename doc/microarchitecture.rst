@@ -46,9 +46,6 @@ Units
    * - ``sqm_departure_refresh``
      - products and next finish time of the held entry of a flow whose weight
        is written
-   * - ``sqm_due_queue``
-     - due times of each class in admission order, oldest due time of each
-       class after the slot
    * - ``sqm_departure_apply``
      - phase-B effects of the slot: removal, restamp, admission, stamps of
        new flows, table writes of the flow state, descriptors and links,
@@ -113,68 +110,47 @@ from ``S(k + 1)`` on.
 Earliest due date
 -----------------
 
-``sqm_due_queue`` keeps the due times of each class in admission order. The
-oldest entry and the entry behind it are registers of the class, and every
-later entry is held in the due link table. A word of that table is addressed
-by the node of one entry and holds the node and due time of the entry behind
-it. An admission into a class that holds entries therefore writes only the
-word of the class's tail.
-
-Nodes are numbered like descriptors but are not descriptors. A removal
-retires the oldest entry of its class, which can belong to a packet other
-than the one that leaves. That packet can still be buffered, and the
-descriptor of the packet that leaves is free for reuse while its due time is
-still queued. The queue therefore has its own nodes. An admission takes the
-node that a removal of the same slot frees, otherwise a node not used since
-reset (a counter), otherwise the head of the free-node list. A removal
-without an admission returns its node to that list. The list sees at most one
-operation per slot, and reset empties every queue without a sweep.
-
-The removal and the admission of slot k are registered at the end of its
-phase A, so phase B of slot k applies both to the queues:
+The key of a class is formed from the due time of the head that stands in
+the next decision. In phase B of slot k - 1, ``sqm_edd`` forms
+``clamp(signed32(D - now(k)), -2^30, 2^30 - 1)`` for every due time D that
+can stand at the front of a window after that phase B:
 
 .. list-table::
    :header-rows: 1
 
-   * - Class before the slot
-     - Removal only
-     - Admission only
-     - Both
-   * - no entry
-     -
-     - oldest takes the admission
-     -
-   * - one entry
-     - empty
-     - second takes the admission, link write
-     - oldest takes the admission, link write
-   * - two entries
-     - oldest takes the second
-     - link write at the tail
-     - oldest takes the second, second takes the admission, link write
-   * - three or more
-     - oldest takes the second, link read of the second's node
-     - link write at the tail
-     - oldest takes the second, link read, link write
+   * - Candidate
+     - Due time from
+     - Stands at the front when
+   * - held head
+     - ``due`` of window entry 0
+     - the class loses no head in the slot and no insert goes before it
+   * - entry behind the head
+     - ``due`` of window entry 1
+     - the head is removed and neither insert goes before that entry
+   * - first insert
+     - the flow stamped in the slot before (``sqm_departure_apply``)
+     - it is placed at the front
+   * - second insert
+     - the restamped flow of the removal
+     - it is placed at the front
 
-The link read returns in phase A of slot k + 1 and refills the second entry
-before phase B of slot k + 1, where the next removal of the class can need
-it. The word of the oldest node is written when the class holds one entry
-but is never read. The read and the write of one phase B never address one
-word, because the read targets a node ahead of the tail of its class.
-
-In phase B of slot k - 1, ``sqm_due_queue`` selects the oldest due time D of
-each class after that slot, from the oldest entry, the second entry or the
-admitted due time. The select uses the registered decision only. ``sqm_edd``
-forms the key ``clamp(signed32(D - now(k)), -2^30, 2^30 - 1)`` of every class
-and registers it, together with the flag from ``sqm_head_window`` that the
-class has a head in slot k. The path is one 3:1 select, one 32-bit subtract
-and the clamp, which needs only the two top bits of the difference.
-``now(k)`` is the counter's value in the next cycle, which ``sqm_top``
-decodes from the APB access, so a counter write that completes in phase B is
-already in the keys. In phase A, 28 comparators (at eight classes) compare
-every pair of registered keys, the lower class number winning a tie, and a
-class wins when it beats every other class with a visible head.
+Every candidate is a register or a select of registers. The restamped head
+takes the due time of the next packet that the removed entry holds
+(``next_due``), or that of the admitted packet when a pushed-out head leaves
+the packet admitted in the same slot, so no table read is on the path. Each
+head window tells which candidate stands at its front (``o_head_source``)
+from the one-hot source of its entry 0, and ``sqm_edd`` registers that key
+together with the flag that the class has a visible head in slot k. The
+path is one 32-bit subtract and the clamp, which needs only the two top bits
+of the difference, in parallel with the placement compares of the window,
+and then the 4:1 select by the head's source. ``now(k)`` is the counter's
+value in the next cycle, which ``sqm_top`` decodes from the APB access, so a
+counter write that completes in phase B is already in the keys. In phase A,
+28 comparators (at eight classes) compare every pair of registered keys, the
+lower class number winning a tie, and a class wins when it beats every other
+class with a visible head. An assertion in ``sqm_departure_heads`` checks in
+every phase A that each registered key is the clamped distance to the due
+time of the class's head.
 
 Stamps of new flows
 -------------------
@@ -583,9 +559,7 @@ Tables
 
 Each table is one ``sqm_ram_1r1w`` and serves one read and one write per
 cycle, so two reads and two writes per slot. Sizes are given for the default
-build. The due link and free-node tables sit in ``sqm_due_queue``, which
-never reads a word in the cycle that writes it, so they need no forwarding.
-The others sit in ``sqm_queue_mem``.
+build. Every table sits in ``sqm_queue_mem``.
 
 .. list-table::
    :header-rows: 1
@@ -616,23 +590,15 @@ The others sit in ``sqm_queue_mem``.
      - 66
    * - descriptor link
      - descriptor
-     - next descriptor of the flow, its length, and a valid bit
-     - 29
+     - next descriptor of the flow, its length and due time, and a valid bit
+     - 61
    * - descriptor link (walker copy)
      - descriptor
      - the same, written identically, for the walker
-     - 29
+     - 61
    * - free list
      - position
      - free descriptor numbers
-     - 14
-   * - due link
-     - node
-     - node and due time of the next entry of the class
-     - 46
-   * - free nodes
-     - position
-     - free node numbers
      - 14
    * - timing queue entry
      - flow
@@ -698,12 +664,6 @@ halves add no reads or writes to the port budget below.
    * - free list
      - admission allocate
      - removal return
-   * - due link
-     - refill of the second entry
-     - admission append
-   * - free nodes
-     - admission allocate
-     - removal return
    * - timing queue entry
      - walker fetch (two)
      - restamp insert, new-flow insert
@@ -732,9 +692,10 @@ half), the head packet (descriptor, handle, length, due time), whether the
 flow is the last of its list, and two following packets of the flow when
 they are known:
 
-* the next packet, with its length, finish time and position computed ahead;
-* the packet after it, with its length and the product of its length and
-  weight.
+* the next packet, with its length, due time, and finish time and position
+  computed ahead;
+* the packet after it, with its length, due time and the product of its
+  length and weight.
 
 The entry also holds the weight of its flow. The descriptor link table holds
 lengths, and every product is formed from a length and the weight of the
@@ -750,6 +711,15 @@ read in phase A of the removal brings the packet after that, and
 phase A. The product reaches the entry in the following phase B, and the
 window's sum takes it from there directly when the same flow is removed
 again. One flow alone in its class can be removed in every slot this way.
+
+A descriptor link word carries the length and due time of the packet that it
+names, and the admission writes both into the word of the flow's old tail.
+Every source of a following packet therefore brings its due time without a
+read of its own: a fill and the link read of a restamp take it from the word,
+and an append takes it from the candidate. A restamp moves the due time of
+the next packet into the head, so the EDD key of a restamped head is formed
+from the removed entry (see Earliest due date). The descriptor read of the
+removal returns only in phase B and gives the new head its handle.
 
 The following packets of other entries are completed off the slot loop:
 

@@ -27,7 +27,6 @@ sqm_departure_tx.sv
 sqm_departure_fetch.sv
 sqm_departure_refresh.sv
 sqm_departure_apply.sv
-sqm_due_queue.sv
 sqm_departure_heads.sv
 sqm_departure.sv
 sqm_pushout.sv

@@ -5,7 +5,6 @@ module sqm_departure
   import sqm_departure_pkg::*;
 #(
     parameter  int unsigned NUM_CLASSES       = 8,
-    parameter  int unsigned NUM_CELLS         = 16384,
     parameter  int unsigned BUCKETS_PER_ZONE  = 4096,
     parameter  int unsigned HEAD_WINDOW_DEPTH = 8,
     parameter  int unsigned SEARCH_TAG_W      = 8,
@@ -248,7 +247,6 @@ module sqm_departure
   logic          removed_empties;
   position_t     removal_position;
   flow_id_t      removal_flow;
-  due_t          oldest_due          [NUM_CLASSES];
 
   // Weight writes
   logic          last_valid;
@@ -284,7 +282,6 @@ module sqm_departure
       .i_zone                (i_vt_zone),
       .i_zone_after          (i_vt_zone_after),
       .i_zone_flip           (i_vt_zone_flip),
-      .i_oldest_due          (oldest_due),
       .i_cand                (i_cand),
       .i_cand_product        (i_cand_product),
       .i_tx_credit           (tx_credit),
@@ -418,23 +415,6 @@ module sqm_departure
   assign o_last_rd_en        = phase_b && restamp_insert.valid;
   assign o_last_rd_class     = restamp_insert.class_id;
   assign o_last_rd_position  = restamp_insert.position;
-
-  // Due times of each class in admission order
-  sqm_due_queue #(
-      .NUM_CLASSES(NUM_CLASSES),
-      .NUM_CELLS  (NUM_CELLS)
-  ) u_due_queue (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_phase_a    (phase_a),
-      .i_phase_b    (phase_b),
-      .i_pop        (depart_r || pushout_r),
-      .i_pop_class  (removal_class_r),
-      .i_push       (admit_r),
-      .i_push_class (cand_r.class_id),
-      .i_push_due   (cand_r.due),
-      .o_oldest_next(oldest_due)
-  );
 
   // Apply the slot
   sqm_departure_apply #(

@@ -69,7 +69,10 @@ module sqm_departure_apply
     output logic        o_state_wr_en,
     output flow_id_t    o_state_wr_flow,
     output flow_state_t o_state_wr_data,
+    // The restamped head takes its due time from the removed entry.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  desc_t       i_desc_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic        o_desc_wr_en,
     output desc_id_t    o_desc_wr_addr,
     output desc_t       o_desc_wr_data,
@@ -251,7 +254,7 @@ module sqm_departure_apply
   always_comb begin
     o_link_wr_en   = i_phase_b && appended;
     o_link_wr_addr = flow_state.tail;
-    o_link_wr_data = '{valid: 1'b1, next: alloc_desc, length: i_cand.length};
+    o_link_wr_data = '{valid: 1'b1, next: alloc_desc, length: i_cand.length, due: i_cand.due};
     if (i_phase_a && invalidate_r) begin
       o_link_wr_en   = 1'b1;
       o_link_wr_addr = invalidate_desc_r;
@@ -318,10 +321,11 @@ module sqm_departure_apply
       o_restamp_entry.head_desc     = victim.next_desc;
       o_restamp_entry.handle        = i_desc_rd_data.handle;
       o_restamp_entry.length        = i_desc_rd_data.length;
-      o_restamp_entry.due           = i_desc_rd_data.due;
+      o_restamp_entry.due           = victim.next_due;
       o_restamp_entry.next_valid    = victim.after_valid || append_merged;
       o_restamp_entry.next_desc     = victim.after_valid ? victim.after_desc : alloc_desc;
       o_restamp_entry.next_length   = victim.after_valid ? victim.after_length : i_cand.length;
+      o_restamp_entry.next_due      = victim.after_valid ? victim.after_due : i_cand.due;
       o_restamp_entry.next_finish   = next_finish;
       o_restamp_entry.next_placed   = 1'b1;
       o_restamp_entry.next_position = next_position;
@@ -329,6 +333,7 @@ module sqm_departure_apply
         o_restamp_entry.after_valid  = i_link_rd_data.valid;
         o_restamp_entry.after_desc   = i_link_rd_data.next;
         o_restamp_entry.after_length = i_link_rd_data.length;
+        o_restamp_entry.after_due    = i_link_rd_data.due;
       end
     end else begin
       // The pushed-out head leaves the packet appended in this slot, whose bucket is found
@@ -471,6 +476,7 @@ module sqm_departure_apply
         flow : i_cand.flow,
         desc: alloc_desc,
         length: i_cand.length,
+        due: i_cand.due,
         product: i_cand_product
     };
     for (int c = 0; c < NUM_CLASSES; c++) begin

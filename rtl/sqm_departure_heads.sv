@@ -20,7 +20,6 @@ module sqm_departure_heads
     input logic   i_zone        [NUM_CLASSES],
     input logic   i_zone_after  [NUM_CLASSES],
     input logic   i_zone_flip   [NUM_CLASSES],
-    input due_t   i_oldest_due  [NUM_CLASSES],
 
     // Admission and the removal decision
     input  adm_cand_t                       i_cand,
@@ -156,6 +155,10 @@ module sqm_departure_heads
   finish_t                            append_base        [NUM_CLASSES];
   logic                               insert_valid       [NUM_CLASSES] [2];
   logic                               head_valid_next    [NUM_CLASSES];
+  logic          [               3:0] head_source        [NUM_CLASSES];
+  due_t                               head_due           [NUM_CLASSES];
+  due_t                               second_due         [NUM_CLASSES];
+  due_t                               insert_due         [          2];
   logic                               key_valid          [NUM_CLASSES];
   logic          [WINDOW_COUNT_W-1:0] window_count       [NUM_CLASSES];
 
@@ -229,6 +232,8 @@ module sqm_departure_heads
         .o_head_valid      (o_head_valid[c]),
         .o_head            (o_head[c]),
         .o_head_valid_next (head_valid_next[c]),
+        .o_head_source     (head_source[c]),
+        .o_second_due      (second_due[c]),
         .o_count           (window_count[c])
     );
     assign o_head_visible[c] = key_valid[c];
@@ -236,6 +241,15 @@ module sqm_departure_heads
   end
 
   // Choose the departure by earliest due date
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      head_due[c] = o_head[c].due;
+    end
+    for (int n = 0; n < 2; n++) begin
+      insert_due[n] = i_insert_entry[n].due;
+    end
+  end
+
   sqm_edd #(
       .NUM_CLASSES(NUM_CLASSES)
   ) u_edd (
@@ -243,7 +257,10 @@ module sqm_departure_heads
       .i_rst_n          (i_rst_n),
       .i_load           (i_phase_b),
       .i_head_valid_next(head_valid_next),
-      .i_oldest_due     (i_oldest_due),
+      .i_head_source    (head_source),
+      .i_head_due       (head_due),
+      .i_second_due     (second_due),
+      .i_insert_due     (insert_due),
       .i_now_next       (i_cycle_next),
       .o_head_valid     (key_valid),
       .o_valid          (edd_valid),
@@ -432,6 +449,35 @@ module sqm_departure_heads
     endproperty
     a_key_head :
     assert property (p_key_head);
+  end
+
+  // Check each registered key is the clamped distance to the due time of its head
+  due_t cycle_now_r;
+  key_t head_key[NUM_CLASSES];
+
+  always_ff @(posedge i_clk) begin
+    cycle_now_r <= i_cycle_next;
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      due_t distance;
+      distance = o_head[c].due - cycle_now_r;
+      case (distance[DUE_W-1-:2])
+        2'b01:   head_key[c] = KEY_MAX;
+        2'b10:   head_key[c] = KEY_MIN;
+        default: head_key[c] = key_t'(distance);
+      endcase
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_key_due_check
+    property p_key_due;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      (i_phase_a && key_valid[c]) |-> (u_edd.key_r[c] == head_key[c]);
+    endproperty
+    a_key_due :
+    assert property (p_key_due);
   end
 
   // Check every class holding a visible flow shows its head at the start of a slot

@@ -27,11 +27,12 @@ package sqm_departure_pkg;
     due_t    due;
   } desc_t;
 
-  // Descriptor link table word, with the length of the next packet
+  // Descriptor link table word, with the length and due time of the next packet
   typedef struct packed {
     logic     valid;
     desc_id_t next;
     length_t  length;
+    due_t     due;
   } desc_link_t;
 
   // Timing queue entry table word
@@ -39,12 +40,6 @@ package sqm_departure_pkg;
     finish_t  finish;
     desc_id_t head;
   } tq_entry_t;
-
-  // Due queue link, naming the next entry of the class and carrying its due time
-  typedef struct packed {
-    desc_id_t node;
-    due_t     due;
-  } due_link_t;
 
   // Calendar position of a finish time, in the order of zone, bucket and half
   typedef struct packed {
@@ -77,12 +72,14 @@ package sqm_departure_pkg;
     logic           next_valid;
     desc_id_t       next_desc;
     length_t        next_length;
+    due_t           next_due;
     finish_t        next_finish;
     logic           next_placed;
     position_t      next_position;
     logic           after_valid;
     desc_id_t       after_desc;
     length_t        after_length;
+    due_t           after_due;
     logic           after_ready;
     product_t       after_product;
     logic           late;
@@ -141,6 +138,7 @@ package sqm_departure_pkg;
     flow_id_t flow;
     desc_id_t desc;
     length_t length;
+    due_t due;
     product_t product;
   } append_t;
 

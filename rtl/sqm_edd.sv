@@ -8,12 +8,15 @@ module sqm_edd
     input logic i_clk,
     input logic i_rst_n,
 
-    // Classes with a head in the next decision and their oldest due times, loaded in the
-    // cycle before it
-    input logic i_load,
-    input logic i_head_valid_next[NUM_CLASSES],
-    input due_t i_oldest_due     [NUM_CLASSES],
-    input due_t i_now_next,
+    // Heads that stand in the next decision, loaded in the cycle before it: the held head,
+    // the entry behind it, or one of the two inserts of the cycle
+    input logic       i_load,
+    input logic       i_head_valid_next[NUM_CLASSES],
+    input logic [3:0] i_head_source    [NUM_CLASSES],
+    input due_t       i_head_due       [NUM_CLASSES],
+    input due_t       i_second_due     [NUM_CLASSES],
+    input due_t       i_insert_due     [          2],
+    input due_t       i_now_next,
 
     output logic                        o_head_valid[NUM_CLASSES],
     output logic                        o_valid,
@@ -50,10 +53,27 @@ module sqm_edd
     end
   end
 
-  // Form the key of every class
+  // Form the key of every candidate, then pick the one of the head that stands
   always_comb begin
+    key_t insert_key[2];
+    for (int n = 0; n < 2; n++) begin
+      insert_key[n] = clamp_key(i_insert_due[n] - i_now_next);
+    end
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      key_next[c] = clamp_key(i_oldest_due[c] - i_now_next);
+      key_t head_key;
+      key_t second_key;
+      head_key = clamp_key(i_head_due[c] - i_now_next);
+      second_key = clamp_key(i_second_due[c] - i_now_next);
+      key_next[c] = head_key;
+      if (i_head_source[c][1]) begin
+        key_next[c] = second_key;
+      end
+      if (i_head_source[c][2]) begin
+        key_next[c] = insert_key[0];
+      end
+      if (i_head_source[c][3]) begin
+        key_next[c] = insert_key[1];
+      end
     end
   end
 

@@ -76,6 +76,8 @@ module sqm_head_window
     output logic                        o_head_valid,
     output window_entry_t               o_head,
     output logic                        o_head_valid_next,
+    output logic          [        3:0] o_head_source,
+    output due_t                        o_second_due,
     output logic          [COUNT_W-1:0] o_count
 );
 
@@ -311,7 +313,7 @@ module sqm_head_window
     end
   end
 
-  // Tell whether a ready entry stands at the head after this cycle
+  // Tell whether a ready entry stands at the head after this cycle, and which one
   always_comb begin
     logic ready;
     ready = 1'b0;
@@ -322,10 +324,20 @@ module sqm_head_window
       ready = ready || (placed_source[0][INSERTED+n] && i_insert[n].ready);
     end
     o_head_valid_next = placed_valid[0] && ready;
+    o_head_source = 4'b0001;
+    if (placed_source[0][1]) begin
+      o_head_source = 4'b0010;
+    end
+    for (int n = 0; n < 2; n++) begin
+      if (placed_source[0][INSERTED+n]) begin
+        o_head_source = 4'(4 << n);
+      end
+    end
   end
 
   assign o_head_valid = (count != '0) && entries_r[0].ready;
   assign o_head = entries_r[0];
+  assign o_second_due = entries_r[1].due;
   assign o_count = count;
 
 `ifndef SYNTHESIS

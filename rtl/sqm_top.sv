@@ -558,7 +558,6 @@ module sqm_top
   // Departure, removal and head windows
   sqm_departure #(
       .NUM_CLASSES      (NUM_CLASSES),
-      .NUM_CELLS        (NUM_CELLS),
       .BUCKETS_PER_ZONE (BUCKETS_PER_ZONE),
       .HEAD_WINDOW_DEPTH(HEAD_WINDOW_DEPTH),
       .SEARCH_TAG_W     (SEARCH_TAG_W)

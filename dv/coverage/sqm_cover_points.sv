@@ -262,7 +262,17 @@ module sqm_cover_points
         key_clamped_high = key_clamped_high || (u_departure.u_heads.u_edd.key_r[c] == KEY_MAX);
       end
 
-      due = u_departure.u_heads.u_edd.i_oldest_due[c];
+      // Select the due time the loaded key is formed from
+      due = u_departure.u_heads.u_edd.i_head_due[c];
+      if (u_departure.u_heads.u_edd.i_head_source[c][1]) begin
+        due = u_departure.u_heads.u_edd.i_second_due[c];
+      end
+      if (u_departure.u_heads.u_edd.i_head_source[c][2]) begin
+        due = u_departure.u_heads.u_edd.i_insert_due[0];
+      end
+      if (u_departure.u_heads.u_edd.i_head_source[c][3]) begin
+        due = u_departure.u_heads.u_edd.i_insert_due[1];
+      end
       if (u_departure.u_heads.u_edd.i_load && u_departure.u_heads.u_edd.i_head_valid_next[c] &&
           (due < u_departure.u_heads.u_edd.i_now_next) &&
           (u_departure.u_heads.u_edd.key_next[c] > 0)) begin

@@ -44,7 +44,6 @@ sim -clock clk -n 125 -w
 ../../rtl/sqm_departure_fetch.sv
 ../../rtl/sqm_departure_refresh.sv
 ../../rtl/sqm_departure_apply.sv
-../../rtl/sqm_due_queue.sv
 ../../rtl/sqm_departure_heads.sv
 ../../rtl/sqm_departure.sv
 ../../rtl/sqm_pushout.sv

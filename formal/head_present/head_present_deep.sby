@@ -48,7 +48,6 @@ setundef -anyseq
 ../../rtl/sqm_departure_fetch.sv
 ../../rtl/sqm_departure_refresh.sv
 ../../rtl/sqm_departure_apply.sv
-../../rtl/sqm_due_queue.sv
 ../../rtl/sqm_departure_heads.sv
 ../../rtl/sqm_departure.sv
 ../../rtl/sqm_pushout.sv

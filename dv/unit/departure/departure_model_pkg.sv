@@ -46,7 +46,6 @@ package departure_model_pkg;
     int unsigned     shift                  [];
     int unsigned     class_packets          [];
     int unsigned     backlog                [] [$];
-    int unsigned     class_due              [] [$];
 
     longint unsigned next_insertion;
     longint          slot;
@@ -85,7 +84,6 @@ package departure_model_pkg;
       shift         = new[classes];
       class_packets = new[classes];
       backlog       = new[classes];
-      class_due     = new[classes];
       reset();
     endfunction
 
@@ -107,7 +105,6 @@ package departure_model_pkg;
         epoch[c]         = 0;
         class_packets[c] = 0;
         backlog[c].delete();
-        class_due[c].delete();
       end
       next_insertion = 0;
       slot           = 0;
@@ -201,9 +198,10 @@ package departure_model_pkg;
       int best = -1;
       int best_key;
       for (int unsigned c = 0; c < num_classes; c++) begin
+        int flow = head_flow(c);
         int key;
-        if (head_flow(c) < 0) continue;
-        key = edd_key(class_due[c][0], now);
+        if (flow < 0) continue;
+        key = edd_key(packets[flow][0].due, now);
         if (best < 0 || key < best_key) begin
           best     = int'(c);
           best_key = key;
@@ -226,9 +224,6 @@ package departure_model_pkg;
       removal.packet   = packets[flow].pop_front();
       removed_finish   = finish[flow];
       class_packets[class_id]--;
-
-      // Retire the oldest due time of the class, whichever packet left
-      void'(class_due[class_id].pop_front());
 
       if (zone_of(removed_finish, class_id) != zone[class_id]) begin
         zone[class_id] = zone_of(removed_finish, class_id);
@@ -320,7 +315,6 @@ package departure_model_pkg;
       end
       packets[flow].push_back(packet);
       class_packets[class_id]++;
-      class_due[class_id].push_back(packet.due);
       return new_head;
     endfunction
 

@@ -451,7 +451,6 @@ module tb_departure
 
   sqm_departure #(
       .NUM_CLASSES      (NUM_CLASSES),
-      .NUM_CELLS        (NUM_CELLS),
       .BUCKETS_PER_ZONE (BUCKETS_PER_ZONE),
       .HEAD_WINDOW_DEPTH(WINDOW_DEPTH),
       .SEARCH_TAG_W     (SEARCH_TAG_W)

@@ -47,9 +47,9 @@ Switches*.
   kept per word, and a masked first-set search that reads two words.
 * EDD across classes on clamped keys, with ties to the lowest class, so
   due-time wrap cannot hang the choice. The due time is a 32-bit cycle
-  counter plus the delay bound of the class. The key of a class is the
-  oldest due time of its buffered admissions. The transmit stream honors
-  backpressure from the MAC.
+  counter plus the delay bound of the class, and the key of a class is the
+  due time of its head packet. The transmit stream honors backpressure from
+  the MAC.
 * Admission in cells of 256 bytes, with a full mark at the buffer size less
   two jumbo frames (72 cells) and a threshold on buffered cells of
   high loss priority. Pushout removes the head of the victim class in the
@@ -75,9 +75,7 @@ The ports, the slot order and the registers are specified in
 This version is not yet release 1.0. A release must also pass `make pnr` and
 run at 384 MHz, and this one does neither. The default build misses
 2,604 ps by 1,566.5 ps in `make synth`, and of the units laid out with
-`make pnr` only `sqm_pushout` and `sqm_edd` pass. The EDD key of a class is
-also the oldest due time of its buffered admissions rather than the due
-time of its head packet (design review R32). Every other feature of the
+`make pnr` only `sqm_pushout` and `sqm_edd` pass. Every feature of the
 requirements is built, and `doc/known_issues.rst` lists each failing test,
 each check that was not run and each missed target with its best figure.
 
