@@ -339,14 +339,16 @@ later and gets the new one. No forwarding is needed. The class and the
 enable check are taken from this one lookup. The weight is taken too, but a
 weight write can still change it later (see Weight writes).
 
-A write that enables a flow or changes its class clears the flow's previous
-finish. The flow state table has no write port to spare for it under full
-load, so the write sets the flow's bit in the previous-finish clear table
-instead. The admission's phase-A read of the flow state also reads this bit
-and masks the previous finish while it is set, and the admission's phase-B
-write of the flow state clears it. A flow that holds packets gets no bit,
-because the removal of its last packet sets its previous finish again. A flow
-that only has descriptors waiting does get the bit.
+An accepted write that enables a flow or changes its class clears the flow's
+previous finish. The flow state table has no write port to spare for it
+under full load, so the write sets the flow's bit in the previous-finish
+clear table instead. The admission's phase-A read of the flow state also
+reads this bit and masks the previous finish while it is set, and the
+admission's phase-B write of the flow state clears it. A flow that holds
+packets gets no bit, because the removal of its last packet sets its previous
+finish again. A refused write sets no bit. A flow that only has descriptors
+waiting gets the bit when a write enables it, because those descriptors read
+the old entry and are discarded as invalid.
 
 Calendar
 --------

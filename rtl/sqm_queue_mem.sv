@@ -275,8 +275,9 @@ module sqm_queue_mem
       (!access_cfg_r.enable || (access_cfg_r.class_id != access_old_cfg.class_id));
 
   // Drop the previous finish of an idle flow that is enabled or changes class
-  // A flow with packets needs no clear, because its last removal sets it again.
-  assign clear_needed = access_write_r && !access_holds &&
+  // A flow with packets needs no clear, because its last removal sets it again. A refused
+  // write leaves the bit alone.
+  assign clear_needed = access_write_r && !refused && !access_holds &&
       ((access_cfg_r.enable && !access_old_cfg.enable) ||
        (access_cfg_r.class_id != access_old_cfg.class_id));
 
