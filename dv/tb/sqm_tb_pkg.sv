@@ -17,13 +17,43 @@ package sqm_tb_pkg;
   string test_name = "none";
   int unsigned seed = 1;
   bit finished = 0;
+  string miss_kinds[$];
+  int unsigned miss_counts[$];
 
-  // Print the single failure line of the run and stop
+  // Join a failure and every kind of miss of the run into one verdict
+  function automatic string verdict_text(string failure);
+    string text;
+    text = failure;
+    foreach (miss_kinds[i]) begin
+      if (text != "") text = {text, "; "};
+      text = {text, "miss: ", miss_kinds[i]};
+      if (miss_counts[i] > 1) text = {text, $sformatf(" (%0d times)", miss_counts[i])};
+    end
+    return text;
+  endfunction
+
+  // Print the single verdict line of the run and stop
   function automatic void tb_fail(string message);
     if (finished) return;
     finished = 1;
-    $display("FAIL %s seed=%0d %s", test_name, seed, message);
+    $display("FAIL %s seed=%0d %s", test_name, seed, verdict_text(message));
     $fatal(1, "test failed");
+  endfunction
+
+  // Report a target that was missed and go on, so that every later check
+  // still runs. The run fails at its end, and misses of one kind are counted
+  // in one entry of the verdict.
+  function automatic void tb_miss(string kind, string detail = "");
+    int found[$];
+    if (finished) return;
+    $display("MISS %s seed=%0d %s%s", test_name, seed, kind, (detail == "") ? "" : {": ", detail});
+    found = miss_kinds.find_first_index(item) with (item == kind);
+    if (found.size() != 0) begin
+      miss_counts[found[0]]++;
+    end else begin
+      miss_kinds.push_back(kind);
+      miss_counts.push_back(1);
+    end
   endfunction
 
   function automatic void tb_note(string message);

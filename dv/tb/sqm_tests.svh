@@ -190,7 +190,7 @@ task automatic read_all_counters();
   end
 endtask
 
-// Drain the block, check the counters and pass
+// Drain the block, check the counters and pass unless a miss was reported
 task automatic finish_test();
   longint start;
   reads_on = 0;
@@ -219,6 +219,7 @@ task automatic finish_test();
   $display("summary: model fallback discards %0d, high discards %0d, low discards %0d, LW 0x%08h",
            u_scoreboard.model.stat_fallback, u_scoreboard.model.stat_high_discards,
            u_scoreboard.model.stat_low_discards, u_scoreboard.model.loss_weight);
+  if (miss_kinds.size() != 0) tb_fail("");
   finished = 1;
   $display("PASS %s seed=%0d cycles=%0d tx=%0d disc=%0d", test_name, seed, now_cycle(),
            u_scoreboard.tx_count, u_scoreboard.disc_count);

@@ -113,6 +113,7 @@ task automatic test_loss_ratio();  /*verilator no_inline_task*/
   real measured;
   real spread_low;
   real spread_high;
+  real spread_worst;
   real share_worst;
   bit reachable;
   bit started;
@@ -222,24 +223,18 @@ task automatic test_loss_ratio();  /*verilator no_inline_task*/
           $sformatf("overload=%0.4f cycles=%0d", loss_checker.overload(),
                     loss_checker.stop_cycle - loss_checker.start_cycle)));
 
-  // Acceptance of the point
+  // Acceptance of the point, where a miss lets the drain and its checks run
   if (verdict == "fail")
-    tb_fail($sformatf("%s loss ratio %0.3f, expected %0d within 5%%", point, measured, target));
-  if (spread_low > LOSS_CLASS_TOLERANCE || spread_high > LOSS_CLASS_TOLERANCE)
-    tb_fail($sformatf(
-            "%s class loss spread low %0.4f high %0.4f, expected within 0.10",
-            point,
-            spread_low,
-            spread_high
-            ));
+    tb_miss($sformatf("loss ratio %0.2f, target %0d within 5 %%", measured, target));
+  spread_worst = (spread_low > spread_high) ? spread_low : spread_high;
+  if (spread_worst > LOSS_CLASS_TOLERANCE)
+    tb_miss($sformatf("class loss spread %0.1f %%, limit 10 %%", 100.0 * spread_worst));
   if (share_check && share_worst > LOSS_SHARE_TOLERANCE)
-    tb_fail($sformatf(
-            "%s flow %0d discard share off its rate share by %0.4f with %0d discards, expected within 0.05",
-            point,
-            loss_checker.flow_id[worst],
-            share_worst,
+    tb_miss($sformatf(
+            "flow share error %0.1f %% (%0d discards), limit 5 %%",
+            100.0 * share_worst,
             loss_checker.flow_discarded[worst]
-            ));
+            ), $sformatf("flow %0d", loss_checker.flow_id[worst]));
   if (loss_weight_checks < warmup)
     tb_fail($sformatf("%s only %0d loss weight checks", point, loss_weight_checks));
   finish_test();

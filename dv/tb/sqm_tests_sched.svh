@@ -27,6 +27,7 @@ longint fair_worst_excess = FAIR_NONE;
 real fair_worst_ratio = 0.0;
 string fair_worst_text = "";
 string fair_first_text = "";
+string fair_round_text = "";
 
 // Backlog feeder state
 bit feed_on = 0;
@@ -49,6 +50,7 @@ function automatic void fair_clear();
   fair_worst_ratio = 0.0;
   fair_worst_text = "";
   fair_first_text = "";
+  fair_round_text = "";
 endfunction
 
 // Watch a flow of the checked class
@@ -151,6 +153,10 @@ function automatic void fair_check_pair(int a, int b);
   if (excess > 0) begin
     if (fair_violations == 0)
       fair_first_text = $sformatf(
+          "cycle %0d, %s", now_cycle(), fair_pair_text(first, second, spread, bound, since)
+      );
+    if (fair_round_text == "")
+      fair_round_text = $sformatf(
           "cycle %0d, %s", now_cycle(), fair_pair_text(first, second, spread, bound, since)
       );
     fair_violations++;
@@ -385,7 +391,9 @@ task automatic test_fairness();  /*verilator no_inline_task*/
   drain_all();
   fair_on = 0;
   fair_report("64 flows");
-  if (fair_violations != 0) tb_fail($sformatf("fairness bound broken at %s", fair_first_text));
+  if (fair_violations != 0)
+    tb_miss("fairness bound broken", $sformatf(
+            "%0d times, largest excess %0d", fair_violations, fair_worst_excess));
   finish_test();
 endtask
 
@@ -474,7 +482,9 @@ task automatic test_fairness_bucket_order();  /*verilator no_inline_task*/
   drain_all();
   fair_on = 0;
   fair_report("X, I and J");
-  if (fair_violations != 0) tb_fail($sformatf("fairness bound broken at %s", fair_first_text));
+  if (fair_violations != 0)
+    tb_miss("fairness bound broken", $sformatf(
+            "%0d times, largest excess %0d", fair_violations, fair_worst_excess));
   finish_test();
 endtask
 

@@ -190,6 +190,7 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
   int unsigned threshold_before;
   int unsigned full_before;
   int unsigned low_before;
+  int unsigned violations_before;
   int head;
   int unsigned zone_y;
 
@@ -255,6 +256,8 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
     variant = variants[round];
     gap = gaps[round];
     tb_note($sformatf("round %0d: %s, gap %0d", round, zone_variant_name(variant), gap));
+    violations_before = fair_violations;
+    fair_round_text   = "";
     if (u_scoreboard.model.class_packets[0] != 0)
       tb_fail($sformatf("cycle=%0d round %0d: class 0 is not empty", now_cycle(), round));
 
@@ -382,9 +385,16 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
     if (variant == ZONE_THRESHOLD) write_ok(ADDR_THRESHOLD, NUM_CELLS);
     drain_all();
 
-    // Check the fairness bound first, then what the round aimed at
-    if (fair_violations != 0)
-      tb_fail($sformatf("round %0d: fairness bound broken at %s", round, fair_first_text));
+    // Report a broken fairness bound and go on
+    if (fair_violations != violations_before)
+      tb_miss("fairness bound broken", $sformatf(
+              "round %0d, %0d times, first at %s",
+              round,
+              fair_violations - violations_before,
+              fair_round_text
+              ));
+
+    // Check that the round built its case
     if (u_scoreboard.model.removed_slot[flow_a] != slot_a ||
         u_scoreboard.model.left_slot[flow_s] != slot_s)
       tb_fail($sformatf(
@@ -394,13 +404,6 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
               u_scoreboard.model.left_slot[flow_s],
               slot_a,
               slot_s
-              ));
-    if (u_scoreboard.model.removed_slot[flow_s] != slot_s + 2)
-      tb_fail($sformatf(
-              "round %0d: S left in slot %0d, not in slot %0d when it became visible",
-              round,
-              u_scoreboard.model.removed_slot[flow_s],
-              slot_s + 2
               ));
 
     // Expected holds and removals of Y around the two slots
@@ -434,10 +437,27 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
                 seen_y
             )
             ));
+    if (expected_holds.size() != 0 && zone_hold_slots.size() == 0)
+      tb_fail($sformatf(
+              "round %0d: class 0 never met the case, expected in slots%s",
+              round,
+              slot_list(
+                  expected_holds
+              )
+              ));
+
+    // Report what else differs from a hold
+    if (u_scoreboard.model.removed_slot[flow_s] != slot_s + 2)
+      tb_miss("S left after it became visible", $sformatf(
+              "round %0d, slot %0d, visible in %0d",
+              round,
+              u_scoreboard.model.removed_slot[flow_s],
+              slot_s + 2
+              ));
     if (zone_hold_slots != expected_holds ||
         u_scoreboard.model.stat_zone_hold - holds_before != expected_holds.size())
-      tb_fail($sformatf(
-              "round %0d: class 0 held in slots%s (%0d held slots in all), expected%s",
+      tb_miss("class 0 held in other slots", $sformatf(
+              "round %0d, held in%s (%0d held slots in all), expected%s",
               round,
               slot_list(
                   zone_hold_slots
@@ -448,30 +468,21 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
               )
               ));
     if (seen_y != expected_y)
-      tb_fail($sformatf(
-              "round %0d: Y left in slots%s, expected%s",
-              round,
-              slot_list(
-                  seen_y
-              ),
-              slot_list(
-                  expected_y
-              )
-              ));
-
-    // The discard that meets the hold takes another class or does not run
+      tb_miss("Y left in other slots", $sformatf(
+              "round %0d, left in%s, expected%s", round, slot_list(seen_y), slot_list(expected_y)));
     case (variant)
       ZONE_PUSHOUT_ADMIT, ZONE_PUSHOUT_LATE, ZONE_PUSHOUT_NEXT:
       if (u_scoreboard.model.stat_fallback - fallbacks_before == 0 ||
           u_scoreboard.model.stat_full - full_before == 0)
-        tb_fail($sformatf("round %0d: no full discard fell back past the held class", round));
+        tb_miss("no full discard fell back past the held class", $sformatf("round %0d", round));
       ZONE_VICTIM:
       if (u_scoreboard.model.pushed_out[low_class] - low_before != 1 ||
           u_scoreboard.model.stat_fallback != fallbacks_before)
-        tb_fail($sformatf("round %0d: the low discard did not take class %0d", round, low_class));
+        tb_miss($sformatf("the low discard did not take class %0d", low_class), $sformatf(
+                "round %0d", round));
       ZONE_THRESHOLD:
       if (u_scoreboard.model.stat_threshold != threshold_before)
-        tb_fail($sformatf("round %0d: a threshold discard ran while class 0 was held", round));
+        tb_miss("a threshold discard ran while class 0 was held", $sformatf("round %0d", round));
       default: ;
     endcase
     holds_total += expected_holds.size();
