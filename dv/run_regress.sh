@@ -122,10 +122,15 @@ for config in $configs; do
 done
 [ $build_failed -eq 0 ] || exit 1
 
+# Mask the figures of a verdict, so that a listed miss matches at any value
+verdict_shape() {
+  sed -E 's/[0-9]+(\.[0-9]+)?/#/g' <<<"$1"
+}
+
 # Run one line of the lists, with its own coverage file in a coverage build
 run_one() {
   local line="$1"
-  local config test seed args log data start status verdict
+  local config test seed args log data start status verdict listed expected
   read -r config test seed args <<<"$line"
   log="$build_dir/$config/logs/$test.$seed.log"
   data="$build_dir/coverage/$config.$test.$seed.dat"
@@ -137,8 +142,24 @@ run_one() {
     >"$log" 2>&1
   status=$?
   verdict=$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)
+
+  # Take the expected verdict of a listed line, between its first and last " | "
+  listed=$(awk -v c="$config" -v t="$test" -v s="$seed" \
+    '$1 == c && $2 == t && $3 == s { print; exit }' "$known" 2>/dev/null)
+  expected=""
+  if [ -n "$listed" ]; then
+    expected=${listed#* | }
+    expected=${expected% | *}
+    [[ "$listed" == *" | "*" | "* ]] || expected="(none, the line of known_failures.txt gives no verdict)"
+  fi
+
   if [ $status -eq 0 ] && [[ "$verdict" == PASS* ]]; then
-    echo "PASS $config $test $seed ($(($(date +%s) - start)) s)"
+    if [ -z "$listed" ]; then
+      echo "PASS $config $test $seed ($(($(date +%s) - start)) s)"
+      return 0
+    fi
+    echo "LISTED-PASS $config $test $seed: passed, but known_failures.txt lists it, remove its line"
+    [ "$stop_on_fail" = 1 ] && exit 255
     return 0
   fi
   # Keep coverage of passing runs only
@@ -146,16 +167,20 @@ run_one() {
   if [ -z "$verdict" ]; then
     verdict="no verdict (exit $status): $(grep -m1 -E '%Error|%Fatal' "$log"), see $log"
   fi
-  if grep -qE "^$config $test $seed( |$)" "$known" 2>/dev/null; then
+
+  # A listed line is a known failure only with the verdict that the list expects
+  if [ -n "$listed" ] && [[ "$verdict" == "FAIL $test seed=$seed "* ]] &&
+    [ "$(verdict_shape "${verdict#FAIL "$test" seed="$seed" }")" = "$(verdict_shape "$expected")" ]; then
     echo "KNOWN-FAIL $config $test $seed: $verdict"
     return 0
   fi
   echo "FAIL $config $test $seed: $verdict"
+  [ -n "$listed" ] && echo "   listed in known_failures.txt with the verdict: $expected"
   # Exit status 255 makes xargs start no further run
   [ "$stop_on_fail" = 1 ] && exit 255
   return 0
 }
-export -f run_one
+export -f run_one verdict_shape
 export build_dir known run_timeout coverage stop_on_fail
 
 rm -rf "$build_dir/coverage"
@@ -165,14 +190,17 @@ results=$build_dir/results.txt
 xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} <"$runs" | tee "$results"
 
 passed=$(grep -c '^PASS' "$results")
-failed=$(grep -c '^FAIL\|^KNOWN-FAIL' "$results")
-unexpected=$(grep -c '^FAIL' "$results")
-missing=$(($(wc -l <"$runs") - passed - failed))
+known_failed=$(grep -c '^KNOWN-FAIL' "$results")
+listed_passed=$(grep -c '^LISTED-PASS' "$results")
+unexpected=$(($(grep -c '^FAIL' "$results") + listed_passed))
+missing=$(($(wc -l <"$runs") - passed - known_failed - unexpected))
 if [ "$missing" -gt 0 ]; then
   echo "FAIL $missing runs not started after the first failure"
   unexpected=$((unexpected + missing))
-  failed=$((failed + missing))
 fi
 [ "$coverage" = 1 ] && printf '%s\n' "${lists[@]}" >"$build_dir/coverage/lists.txt"
-echo "$passed passed, $unexpected failed, $((failed - unexpected)) known failures"
+summary="$passed passed, $unexpected failed, $known_failed known failures"
+[ "$listed_passed" -gt 0 ] &&
+  summary="$summary ($listed_passed of the failed passed but are listed in known_failures.txt)"
+echo "$summary"
 [ "$unexpected" -eq 0 ]
