@@ -94,6 +94,14 @@ package sqm_model_pkg;
     longint from_slot;
   } weight_write_t;
 
+  typedef struct {
+    int unsigned slot;
+    bit admission;
+    int unsigned flow;
+    int unsigned length;
+    int unsigned packets;
+  } flow_event_t;
+
   function automatic string entry_text(out_entry_t entry);
     return $sformatf(
         "handle=0x%05h length=%0d flow=%0d class=%0d reason=%0d (slot %0d)",
@@ -235,6 +243,10 @@ package sqm_model_pkg;
     longint pushout_restart_slot;
     string error_text;
 
+    // Admissions and removals in slot order, with the packets left in the flow
+    bit keep_flow_events;
+    flow_event_t flow_events[$];
+
     function new(int unsigned flows, int unsigned cells, int unsigned delay_classes,
                  int unsigned buckets_per_zone);
       num_flows = flows;
@@ -264,6 +276,7 @@ package sqm_model_pkg;
       desc_handle = new[cells];
       desc_length = new[cells];
       desc_next = new[cells];
+      keep_flow_events = 0;
       reset();
     endfunction
 
@@ -337,6 +350,7 @@ package sqm_model_pkg;
       disc_transfers.delete();
       tx_expected.delete();
       disc_expected.delete();
+      flow_events.delete();
       stat_full = 0;
       stat_threshold = 0;
       stat_fallback = 0;
@@ -630,6 +644,7 @@ package sqm_model_pkg;
         zone_cur[class_id] = 0;
         epoch[class_id] = (epoch[class_id] + 1) & 16'hFFFF;
       end
+      if (keep_flow_events) flow_events.push_back('{slot, 0, flow, entry.length, flow_count[flow]});
       return entry;
     endfunction
 
@@ -644,6 +659,8 @@ package sqm_model_pkg;
 
       flow = entry.flow;
       class_id = entry.class_id;
+      if (keep_flow_events)
+        flow_events.push_back('{slot, 1, flow, entry.length, flow_count[flow] + 1});
       desc = free_desc.pop_front();
       desc_handle[desc] = entry.handle;
       desc_length[desc] = entry.length;

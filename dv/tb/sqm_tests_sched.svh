@@ -5,24 +5,21 @@ localparam longint FAIR_NONE = -(longint'(1) << 62);
 
 // Fairness checker state
 bit fair_on = 0;
-bit fair_guard = 1;
 int fair_index[int];
 int unsigned fair_flows[$];
 longint fair_weight[FAIR_FLOWS];
 longint fair_width = 0;
 longint fair_lmax[FAIR_FLOWS];
-int unsigned fair_count[FAIR_FLOWS];
 bit fair_active[FAIR_FLOWS];
-bit fair_waiting[FAIR_FLOWS];
 longint fair_service[FAIR_FLOWS];
 longint fair_low[FAIR_FLOWS][FAIR_FLOWS];
 longint fair_high[FAIR_FLOWS][FAIR_FLOWS];
-longint fair_low_cycle[FAIR_FLOWS][FAIR_FLOWS];
-longint fair_high_cycle[FAIR_FLOWS][FAIR_FLOWS];
+longint fair_low_slot[FAIR_FLOWS][FAIR_FLOWS];
+longint fair_high_slot[FAIR_FLOWS][FAIR_FLOWS];
 longint fair_checks = 0;
 longint fair_departures = 0;
 int unsigned fair_violations = 0;
-int unsigned fair_breaks = 0;
+int unsigned fair_periods = 0;
 longint fair_worst_excess = FAIR_NONE;
 real fair_worst_ratio = 0.0;
 string fair_worst_text = "";
@@ -32,6 +29,7 @@ string fair_first_text = "";
 bit feed_on = 0;
 bit feed_gate = 0;
 int unsigned feed_low = 3;
+int unsigned feed_count[FAIR_FLOWS];
 int unsigned feed_target[FAIR_FLOWS];
 int unsigned feed_min_length[FAIR_FLOWS];
 int unsigned feed_max_length[FAIR_FLOWS];
@@ -44,7 +42,7 @@ function automatic void fair_clear();
   fair_checks = 0;
   fair_departures = 0;
   fair_violations = 0;
-  fair_breaks = 0;
+  fair_periods = 0;
   fair_worst_excess = FAIR_NONE;
   fair_worst_ratio = 0.0;
   fair_worst_text = "";
@@ -59,45 +57,41 @@ function automatic void fair_watch(int unsigned flow, longint weight);
   fair_flows.push_back(flow);
   fair_weight[index] = weight;
   fair_lmax[index] = 0;
-  fair_count[index] = 0;
   fair_active[index] = 0;
-  fair_waiting[index] = 0;
   fair_service[index] = 0;
+  feed_count[index] = 0;
   feed_target[index] = 0;
   feed_min_length[index] = 64;
   feed_max_length[index] = 64;
   feed_fixed[index] = 0;
   feed_sequence[index].delete();
+  u_scoreboard.model.keep_flow_events = 1;
 endfunction
 
-function automatic void fair_open_pair(int a, int b);
+// Open every pair of a flow whose backlog begins in a slot
+function automatic void fair_begin(int a, longint slot);
   int first;
   int second;
   longint difference;
-  first = (a < b) ? a : b;
-  second = (a < b) ? b : a;
-  difference = fair_service[first] - fair_service[second];
-  fair_low[first][second] = difference;
-  fair_high[first][second] = difference;
-  fair_low_cycle[first][second] = now_cycle();
-  fair_high_cycle[first][second] = now_cycle();
-endfunction
-
-function automatic void fair_begin(int a);
-  fair_waiting[a] = 0;
-  fair_active[a]  = 1;
-  foreach (fair_flows[b]) if (b != a && fair_active[b]) fair_open_pair(a, b);
-endfunction
-
-function automatic void fair_end(int a);
-  fair_active[a]  = 0;
-  fair_waiting[a] = 0;
+  fair_active[a] = 1;
+  fair_periods++;
+  foreach (fair_flows[b]) begin
+    if (b != a && fair_active[b]) begin
+      first = (a < b) ? a : b;
+      second = (a < b) ? b : a;
+      difference = fair_service[first] - fair_service[second];
+      fair_low[first][second] = difference;
+      fair_high[first][second] = difference;
+      fair_low_slot[first][second] = slot;
+      fair_high_slot[first][second] = slot;
+    end
+  end
 endfunction
 
 function automatic string fair_pair_text(int first, int second, longint spread, longint bound,
                                          longint since);
   return $sformatf(
-      "flows %0d (w %0d, Lmax %0d) and %0d (w %0d, Lmax %0d): %0d apart since cycle %0d, bound %0d",
+      "flows %0d (w %0d, Lmax %0d) and %0d (w %0d, Lmax %0d): %0d apart since slot %0d, bound %0d",
       fair_flows[first],
       fair_weight[first],
       fair_lmax[first],
@@ -111,7 +105,7 @@ function automatic string fair_pair_text(int first, int second, longint spread, 
 endfunction
 
 // Check every interval of the pair's common backlog that ends now
-function automatic void fair_check_pair(int a, int b);
+function automatic void fair_check_pair(int a, int b, longint slot);
   int first;
   int second;
   longint difference;
@@ -125,17 +119,17 @@ function automatic void fair_check_pair(int a, int b);
   difference = fair_service[first] - fair_service[second];
   if (difference < fair_low[first][second]) begin
     fair_low[first][second] = difference;
-    fair_low_cycle[first][second] = now_cycle();
+    fair_low_slot[first][second] = slot;
   end
   if (difference > fair_high[first][second]) begin
     fair_high[first][second] = difference;
-    fair_high_cycle[first][second] = now_cycle();
+    fair_high_slot[first][second] = slot;
   end
   spread = difference - fair_low[first][second];
-  since  = fair_low_cycle[first][second];
+  since  = fair_low_slot[first][second];
   if (fair_high[first][second] - difference > spread) begin
     spread = fair_high[first][second] - difference;
-    since  = fair_high_cycle[first][second];
+    since  = fair_high_slot[first][second];
   end
   bound = fair_lmax[first] * fair_weight[first] + fair_lmax[second] * fair_weight[second] +
       fair_width;
@@ -145,80 +139,84 @@ function automatic void fair_check_pair(int a, int b);
   if (ratio > fair_worst_ratio) fair_worst_ratio = ratio;
   if (excess > fair_worst_excess) begin
     fair_worst_excess = excess;
-    fair_worst_text = $sformatf("cycle %0d, %s", now_cycle(),
-                                fair_pair_text(first, second, spread, bound, since));
+    fair_worst_text =
+        $sformatf("slot %0d, %s", slot, fair_pair_text(first, second, spread, bound, since));
   end
   if (excess > 0) begin
     if (fair_violations == 0)
       fair_first_text = $sformatf(
-          "cycle %0d, %s", now_cycle(), fair_pair_text(first, second, spread, bound, since)
+          "slot %0d, %s", slot, fair_pair_text(first, second, spread, bound, since)
       );
     fair_violations++;
   end
 endfunction
 
-// A removal counts as service, a pushout as a fictitious transmission
-function automatic void fair_removal(int unsigned flow, int unsigned length);
+// Follow a watched flow through one admission or removal of the model. A
+// backlog begins with the admission that leaves one packet in the flow and
+// ends with the removal that leaves none. A removal counts as service, a
+// pushout as a fictitious transmission.
+function automatic void fair_event(flow_event_t change);
   int a;
-  if (!fair_index.exists(flow)) return;
-  a = fair_index[flow];
-  if (fair_waiting[a]) fair_begin(a);
-  fair_service[a] += longint'(length) * fair_weight[a];
+  if (!fair_index.exists(change.flow)) return;
+  a = fair_index[change.flow];
+  if (!fair_active[a] && !(change.admission && change.packets == 1))
+    tb_fail($sformatf(
+            "fairness: %s of flow %0d in slot %0d outside a backlog that the checker saw begin",
+            change.admission ? "admission" : "removal",
+            change.flow,
+            change.slot
+            ));
+  if (change.admission) begin
+    if (longint'(change.length) > fair_lmax[a]) fair_lmax[a] = change.length;
+    if (change.packets == 1) fair_begin(a, change.slot);
+    return;
+  end
+  fair_service[a] += longint'(change.length) * fair_weight[a];
   fair_departures++;
-  if (fair_active[a]) foreach (fair_flows[b]) if (b != a && fair_active[b]) fair_check_pair(a, b);
-  if (fair_count[a] != 0) fair_count[a]--;
-  if (fair_count[a] == 0) fair_end(a);
-endfunction
-
-function automatic void fair_arrival(int unsigned flow, int unsigned length);
-  int a;
-  if (!fair_index.exists(flow)) return;
-  a = fair_index[flow];
-  if (longint'(length) > fair_lmax[a]) fair_lmax[a] = length;
-  if (fair_count[a] == 0 && !fair_active[a]) fair_waiting[a] = 1;
-  fair_count[a]++;
-endfunction
-
-// Start the common backlog of every backlogged flow now
-function automatic void fair_start_all();
-  foreach (fair_flows[a]) if (fair_count[a] != 0) fair_begin(a);
+  foreach (fair_flows[b]) if (b != a && fair_active[b]) fair_check_pair(a, b, change.slot);
+  if (change.packets == 0) fair_active[a] = 0;
 endfunction
 
 function automatic void fair_report(string what);
-  $display("fairness: %s: %0d removals, %0d pair checks, %0d violations, %0d restarts", what,
-           fair_departures, fair_checks, fair_violations, fair_breaks);
+  $display("fairness: %s: %0d removals, %0d pair checks, %0d violations, %0d backlog periods",
+           what, fair_departures, fair_checks, fair_violations, fair_periods);
   $display("fairness: largest excess over the bound %0d (1/256 virtual bytes), largest ratio %.4f",
            fair_worst_excess, fair_worst_ratio);
   $display("fairness: worst pair at %s", fair_worst_text);
   if (fair_violations != 0) $display("fairness: first violation at %s", fair_first_text);
 endfunction
 
-// Watch the ports
-always @(posedge clk) begin
+// Take the model's admissions and removals after each slot it steps
+always @(negedge clk) begin
+  flow_event_t change;
   if (!rst_n) begin
     fair_on = 0;
-  end else if (fair_on) begin
-    if (tx_valid && tx_ready) fair_removal(tx_flow, tx_length);
-    if (disc_valid && disc_ready && disc_reason <= 3'(REASON_PUSHOUT_THRESHOLD))
-      fair_removal(disc_flow, disc_length);
-    if (enq_valid && enq_ready && enq_length >= 64 && enq_length <= 9216)
-      fair_arrival(enq_flow, enq_length);
+  end else begin
+    while (u_scoreboard.model.flow_events.size() != 0) begin
+      change = u_scoreboard.model.flow_events.pop_front();
+      if (fair_on) fair_event(change);
+    end
   end
 end
 
-// End a period when the scheduler holds no packet of the flow. The port count
-// also covers descriptors waiting for admission and entries waiting in the
-// transmit queue, so a flow can run dry inside while the ports still show a
-// backlog, and its period then restarts at its next removal.
-always @(negedge clk) begin
-  if (rst_n && fair_on && fair_guard) begin
-    foreach (fair_flows[a]) begin
-      if (fair_active[a] && u_scoreboard.model.flow_count[fair_flows[a]] == 0) begin
-        fair_breaks++;
-        fair_end(a);
-        if (fair_count[a] != 0) fair_waiting[a] = 1;
-      end
-    end
+// Count the packets of each watched flow between the ports
+function automatic void feed_arrival(int unsigned flow);
+  if (fair_index.exists(flow)) feed_count[fair_index[flow]]++;
+endfunction
+
+function automatic void feed_removal(int unsigned flow);
+  int a;
+  if (!fair_index.exists(flow)) return;
+  a = fair_index[flow];
+  if (feed_count[a] != 0) feed_count[a]--;
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (tx_valid && tx_ready) feed_removal(tx_flow);
+    if (disc_valid && disc_ready && disc_reason <= 3'(REASON_PUSHOUT_THRESHOLD))
+      feed_removal(disc_flow);
+    if (enq_valid && enq_ready && enq_length >= 64 && enq_length <= 9216) feed_arrival(enq_flow);
   end
 end
 
@@ -243,11 +241,11 @@ initial begin
     pick = -1;
     need = 0;
     foreach (fair_flows[a]) begin
-      if (feed_target[a] > fair_count[a] && feed_target[a] - fair_count[a] > need && feed_more(
+      if (feed_target[a] > feed_count[a] && feed_target[a] - feed_count[a] > need && feed_more(
               a
           )) begin
         pick = a;
-        need = feed_target[a] - fair_count[a];
+        need = feed_target[a] - feed_count[a];
       end
     end
     if (pick < 0) continue;
@@ -262,7 +260,7 @@ always @(posedge clk) begin
   if (feed_gate && rst_n) begin
     low = 0;
     foreach (fair_flows[a])
-    if (fair_count[a] < feed_low && feed_target[a] != 0 && feed_more(a)) low = 1;
+    if (feed_count[a] < feed_low && feed_target[a] != 0 && feed_more(a)) low = 1;
     u_mac.hold = low;
   end
 end
@@ -352,16 +350,15 @@ task automatic test_fairness();  /*verilator no_inline_task*/
   end
   tb_note($sformatf("backlog targets hold up to %0d cells", cells_total));
 
-  // Fill every flow behind a held MAC, then start the check
+  // Fill every flow behind a held MAC, then release it
   use_tx_credits(flow_filler);
   u_mac.paced = 1;
   u_mac.stall_permille = 5;
   u_mac.max_stall = 40;
   fair_on = 1;
   feed_on = 1;
-  for (int i = 0; i < FAIR_FLOWS; i++) while (fair_count[i] < feed_target[i]) @(posedge clk);
+  for (int i = 0; i < FAIR_FLOWS; i++) while (feed_count[i] < feed_target[i]) @(posedge clk);
   wait_cycles(40);
-  fair_start_all();
   feed_gate = 1;
   tb_note($sformatf("cycle %0d: %0d flows backlogged, MAC released", now_cycle(), FAIR_FLOWS));
 
@@ -449,15 +446,14 @@ task automatic test_fairness_bucket_order();  /*verilator no_inline_task*/
   u_fabric.send_any(flow_i, feed_sequence[0].pop_front());
   u_fabric.send_any(flow_j, feed_sequence[1].pop_front());
   feed_on = 1;
-  while (fair_count[0] < 40 || fair_count[1] < 40) @(posedge clk);
+  while (feed_count[0] < 40 || feed_count[1] < 40) @(posedge clk);
   wait_cycles(40);
-  fair_start_all();
   feed_gate = 1;
   feed_low  = 20;
 
   // Serve until one flow has sent its whole sequence
-  while ((feed_sequence[0].size() != 0 || fair_count[0] != 0) &&
-         (feed_sequence[1].size() != 0 || fair_count[1] != 0)) begin
+  while ((feed_sequence[0].size() != 0 || feed_count[0] != 0) &&
+         (feed_sequence[1].size() != 0 || feed_count[1] != 0)) begin
     wait_cycles(1000);
     if (now_cycle() % 10000 < 1000)
       tb_note($sformatf(

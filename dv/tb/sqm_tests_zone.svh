@@ -18,9 +18,6 @@ longint zone_last_hold = -1;
 longint zone_y_slots[$];
 longint zone_hold_slots[$];
 
-// Start the fairness periods of the watched flows at their admission
-bit zone_fair_admit = 0;
-
 function automatic string zone_variant_name(int unsigned variant);
   case (variant)
     ZONE_DEPART_SAME: return "departure, S admitted in the slot of A";
@@ -79,49 +76,6 @@ task automatic send_for_slot(longint slot, int unsigned flow, int unsigned lengt
   wait_until_cycle(slot_start(slot) - ENQ_LATENCY - 1, "enqueue");
   u_fabric.send(flow, length, pool.next_free());
 endtask
-
-// Normalized service of a flow that is decided but not yet seen at the ports
-function automatic longint zone_in_flight(int index);
-  longint total;
-  total = 0;
-  foreach (u_scoreboard.model.tx_expected[i])
-  if (u_scoreboard.model.tx_expected[i].flow == 14'(fair_flows[index]))
-    total += longint'(u_scoreboard.model.tx_expected[i].length) * fair_weight[index];
-  foreach (u_scoreboard.model.disc_expected[i])
-  if (u_scoreboard.model.disc_expected[i].flow == 14'(fair_flows[index]) &&
-      u_scoreboard.model.disc_expected[i].reason <= 3'(REASON_PUSHOUT_THRESHOLD))
-    total += longint'(u_scoreboard.model.disc_expected[i].length) * fair_weight[index];
-  return total;
-endfunction
-
-// Begin a period at the admission. Removals decided before it but not yet
-// transferred are counted as service already given, so that the queue in
-// front of the MAC does not open the pair late.
-function automatic void zone_fair_begin(int a);
-  int first;
-  int second;
-  longint difference;
-  fair_waiting[a] = 0;
-  fair_active[a]  = 1;
-  foreach (fair_flows[b]) begin
-    if (b != a && fair_active[b]) begin
-      first = (a < b) ? a : b;
-      second = (a < b) ? b : a;
-      difference = fair_service[first] + zone_in_flight(first) - fair_service[second] -
-          zone_in_flight(second);
-      fair_low[first][second] = difference;
-      fair_high[first][second] = difference;
-      fair_low_cycle[first][second] = now_cycle();
-      fair_high_cycle[first][second] = now_cycle();
-    end
-  end
-endfunction
-
-always @(negedge clk) begin
-  if (rst_n && fair_on && zone_fair_admit)
-    foreach (fair_flows[a])
-    if (fair_waiting[a] && u_scoreboard.model.flow_count[fair_flows[a]] != 0) zone_fair_begin(a);
-end
 
 // Record the slots of removals of Y and of holds of class 0
 always @(negedge clk) begin
@@ -244,7 +198,6 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
   fair_watch(flow_a, weight_a);
   fair_watch(flow_s, 256);
   fair_on = 1;
-  zone_fair_admit = 1;
   zone_flow_y = int'(flow_y);
   zone_last_removal = u_scoreboard.model.removed_slot[flow_y];
   zone_last_hold = u_scoreboard.model.hold_slot[0];
@@ -478,7 +431,6 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
   end
 
   zone_watch = 0;
-  zone_fair_admit = 0;
   fair_on = 0;
   fair_report("Y, A and S");
   tb_note($sformatf("%0d rounds, %0d held slots of class 0", $size(variants), holds_total));
