@@ -191,20 +191,21 @@ RTL does not follow fails `register_header`.
 
 ## Fairness check
 
-The fairness tests watch the ports of the flows of one class. For every pair
-of backlogged flows the check keeps the difference of their normalized
-service (bytes times inverse weight, in 1/256 virtual byte, a pushout counted
-as service) and checks, on every removal of either flow, every interval that
+The fairness tests watch the flows of one class through the admissions and
+removals of the reference model, taken in slot order, because the scoreboard
+checks every removal of the model against the ports. For every pair of
+backlogged flows the check keeps the difference of their normalized service
+(bytes times inverse weight, in 1/256 virtual byte, a pushout counted as
+service) and checks, on every removal of either flow, every interval that
 ends there:
 
     |bytes_i * w_i - bytes_j * w_j| <= Lmax_i * w_i + Lmax_j * w_j + 2^K
 
-Lmax is the largest packet of the flow so far and 2^K the bucket width of the
-class. A failing run prints the largest excess, the pair and the interval. A
-descriptor that waits for admission or in the transmit queue still counts at
-the ports, so a backlog also ends when the model holds no packet of the flow,
-and restarts at its next removal. `zone_hold` starts a period in the slot
-that admits the flow's first packet instead.
+Lmax is the largest packet admitted for the flow so far and 2^K the bucket
+width of the class. A flow is backlogged from the slot that admits a packet
+into it while it holds none until the slot that removes its last packet, so
+the intervals that begin before a new flow is visible are checked too. A
+failing run prints the largest excess, the pair and the interval in slots.
 
 ## Loss accuracy
 
