@@ -8,7 +8,9 @@ or the reason for none, and the test or run that covers it. R1 to R21 were
 worked through the plan. R22 to R28 and R30 concern the calendar section of
 the microarchitecture and the table ports, R32 to R36 the class due queue of
 the specification, and R37 to R39 the weight rule of the specification and
-its section of the microarchitecture. R29 and R31 were found by tests.
+its section of the microarchitecture. R29, R31 and R45 to R47 were found by
+tests. The class due queue of R32 to R36 was removed when the key returned to
+the head packet, and those rows keep the case that they were written for.
 
 A test named in the last column runs in CI, in ``make test`` (the unit tests,
 the reference model's own cases and the regression lists
@@ -378,13 +380,11 @@ make target and says so.
        weight 256, the new flow waited for 9 packets of the other, about nine
        times the fairness bound.
      - medium
-     - Open. Holding the class while its current zone holds only flows that
-       are not yet visible would prevent it, but the hold needs the zone of a
-       new stamp in the slot after its admission, and the stamp is formed
-       only in that slot's phase B. Forming the stamp for the three possible
-       virtual times a slot earlier would allow it.
-     - ``zone_hold`` builds the case from the ports and checks the fairness
-       bound on every departure. It is listed as a known failure.
+     - Fixed by R46. When the flow becomes visible, its stamp is raised to the
+       virtual time that the removal of the other zone's flow carried past it,
+       so it lies in the new zone and takes its place there.
+     - ``zone_hold`` builds the case from the ports in twelve rounds and checks
+       the fairness bound on every removal.
    * - R31
      - Found by tracing ``make loss``. The EDD key was the due time of the
        class head. A flow with a short queue has a young head, so its class
@@ -407,11 +407,13 @@ make target and says so.
        class 2 becomes 30,200 although g's packet is due at 30,100, so a
        class 4 packet due at 30,150 leaves before it.
      - high
-     - Kept, because the key taken from the head packet is what steers the
-       pushouts of R31 onto single flows. The specification states that the
-       key can be earlier or later than the due time of the head packet, and
-       the known issues list the departure from a key taken from the head.
-     - ``class_due_order``.
+     - The key is the due time of the head packet again, which is the rule of
+       the requirements. Each window entry carries the due times of its head
+       and of the next two packets of its flow, so the key of the head that a
+       removal leaves is ready one phase ahead. The flow shares of R31 are
+       measured again and listed in the known issues.
+     - ``edd_head_key``, ``class_due_order`` of the model's own test,
+       ``bound_change``, ``due_wrap``.
    * - R33
      - The specification gave the key of the slot after a departure and an
        admission into a class of one packet as the admitted packet's due
@@ -477,3 +479,46 @@ make target and says so.
        fetches a flow that waits behind 8, 12 or 16 flows of its class to
        after the flow's first restamp, and 40 writes under random traffic at
        105 % load).
+   * - R45
+     - Bucket first was written only by an insert into an empty list, on the
+       argument that the walker enters a list by search only once. A flow
+       that became visible late was served after flows of a later list, so V
+       fell back, new flows were stamped ahead of that list, and each insert
+       into the full window dropped its last entry until every held flow of
+       the list was gone. The walker then reached the list again by search,
+       bucket first still named a flow that had left it, and two flows of the
+       list were never fetched while another was sent twice.
+     - high
+     - Fixed by R46. With raised stamps every insert lands at or after the
+       list of the last removal of its class, and an insert into that list is
+       appended at its tail, so an overflow never drops the held flows of a
+       list whose first flow has left. Two assertions of
+       ``sqm_head_window_plan`` check this in every run
+       (``a_insert_after_removal``, ``a_search_entry``).
+     - ``list_reentry`` (the weights and traffic of the failing mix, on both
+       builds), ``walker_contention`` and the two assertions in every
+       top-level run.
+   * - R46
+     - A flow stamped in slot k is a head only from slot k + 2. Between, the
+       class served visible flows whose finish times lay far beyond the
+       waiting stamp, V took their finish times, and the next new flow was
+       stamped from there. The flow that was passed over then took all
+       service until its stamps reached V. With H at w = 256,000 and Y and Z
+       at 256 the spread of Y and Z reached 127.7 times the fairness bound.
+     - high
+     - A new flow's stamp is checked at the end of slot k + 1 and raised to V
+       when V has passed it, and the flow is placed by the raised value in the
+       insertion order of its admission. The compare with each value that V
+       can take is made one phase ahead (microarchitecture, Stamps of new
+       flows).
+     - ``pending_pass_over`` and ``fairness_arrival`` (64 flows arriving at
+       random from the start) on both builds, ``zone_hold``, the model's own
+       test and the departure unit case ``raise``.
+   * - R47
+     - A class change refused only because a descriptor of the flow waited in
+       the input queue still cleared the flow's previous-finish valid bit, so
+       its next packet was stamped from V instead of its previous finish.
+     - medium
+     - The clear bit is set only by an accepted write.
+     - ``refused_class_pv`` (a class change to classes 2 and 1, a disable,
+       weight zero, a step above the zone and a strobe low, each refused).

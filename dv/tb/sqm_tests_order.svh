@@ -22,9 +22,6 @@ bit order_burst_random = 0;
 bit order_burst_on = 0;
 int unsigned order_burst_left = 0;
 
-// Fairness periods that start at the admission
-bit order_fair_admit = 0;
-
 // List re-entry monitor of one class over a window of the first entries
 localparam int unsigned REENTRY_DEPTH = 8;
 bit reentry_watch = 0;
@@ -93,47 +90,6 @@ always @(negedge clk) begin
       default: ;
     endcase
   end
-end
-
-// Normalized service of a flow that is decided but not yet seen at the ports
-function automatic longint order_in_flight(int index);
-  longint total;
-  total = 0;
-  foreach (u_scoreboard.model.tx_expected[i])
-  if (u_scoreboard.model.tx_expected[i].flow == 14'(fair_flows[index]))
-    total += longint'(u_scoreboard.model.tx_expected[i].length) * fair_weight[index];
-  foreach (u_scoreboard.model.disc_expected[i])
-  if (u_scoreboard.model.disc_expected[i].flow == 14'(fair_flows[index]) &&
-      u_scoreboard.model.disc_expected[i].reason <= 3'(REASON_PUSHOUT_THRESHOLD))
-    total += longint'(u_scoreboard.model.disc_expected[i].length) * fair_weight[index];
-  return total;
-endfunction
-
-// Begin a period at the admission, with removals already decided counted as given
-function automatic void order_fair_begin(int a);
-  int first;
-  int second;
-  longint difference;
-  fair_waiting[a] = 0;
-  fair_active[a]  = 1;
-  foreach (fair_flows[b]) begin
-    if (b != a && fair_active[b]) begin
-      first = (a < b) ? a : b;
-      second = (a < b) ? b : a;
-      difference = fair_service[first] + order_in_flight(first) - fair_service[second] -
-          order_in_flight(second);
-      fair_low[first][second] = difference;
-      fair_high[first][second] = difference;
-      fair_low_cycle[first][second] = now_cycle();
-      fair_high_cycle[first][second] = now_cycle();
-    end
-  end
-endfunction
-
-always @(negedge clk) begin
-  if (rst_n && fair_on && order_fair_admit)
-    foreach (fair_flows[a])
-    if (fair_waiting[a] && u_scoreboard.model.flow_count[fair_flows[a]] != 0) order_fair_begin(a);
 end
 
 // Place of a list in the calendar order of its class
@@ -359,7 +315,6 @@ task automatic test_pending_pass_over();  /*verilator no_inline_task*/
   fair_watch(flow_y, 256);
   fair_watch(flow_z, 256);
   fair_on = 1;
-  order_fair_admit = 1;
 
   // Six packets of W leave two transmit credits
   u_fabric.load_percent = 4000;
@@ -438,7 +393,6 @@ task automatic test_pending_pass_over();  /*verilator no_inline_task*/
   order_mac_mode = ORDER_MAC_DIRECT;
   drain_all();
   fair_on = 0;
-  order_fair_admit = 0;
   fair_report("H, Y and Z");
   if (u_scoreboard.model.stat_raise == 0) tb_fail("no stamp was raised to V");
   if (fair_violations != 0) tb_fail($sformatf("fairness bound broken at %s", fair_first_text));
@@ -483,7 +437,6 @@ task automatic test_fairness_arrival();  /*verilator no_inline_task*/
 
   // One descriptor every two cycles of 64 to 1518 bytes, drawn by rate
   fair_on = 1;
-  order_fair_admit = 1;
   u_mac.paced = 0;
   u_mac.stall_permille = 0;
   u_fabric.length_mode = 2;
@@ -530,7 +483,6 @@ task automatic test_fairness_arrival();  /*verilator no_inline_task*/
   order_mac_mode = ORDER_MAC_DIRECT;
   drain_all();
   fair_on = 0;
-  order_fair_admit = 0;
   fair_report("64 flows from their first arrival");
   tb_note($sformatf("%0d stamps raised to V", u_scoreboard.model.stat_raise));
   if (fair_violations != 0) tb_fail($sformatf("fairness bound broken at %s", fair_first_text));

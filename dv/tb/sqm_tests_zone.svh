@@ -134,16 +134,6 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
   int gap;
   longint slot_a;
   longint slot_s;
-  longint window_first;
-  longint expected_holds[$];
-  longint expected_y[$];
-  longint seen_y[$];
-  int unsigned holds_before;
-  int unsigned holds_total;
-  int unsigned fallbacks_before;
-  int unsigned threshold_before;
-  int unsigned full_before;
-  int unsigned low_before;
   int unsigned violations_before;
   int head;
   int unsigned zone_y;
@@ -203,7 +193,6 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
   zone_last_removal = u_scoreboard.model.removed_slot[flow_y];
   zone_last_hold = u_scoreboard.model.hold_slot[0];
   zone_watch = 1;
-  holds_total = 0;
 
   foreach (variants[round]) begin
     variant = variants[round];
@@ -278,11 +267,6 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
       default: ;
     endcase
     wait_cycles(20);
-    holds_before = u_scoreboard.model.stat_zone_hold;
-    fallbacks_before = u_scoreboard.model.stat_fallback;
-    threshold_before = u_scoreboard.model.stat_threshold;
-    full_before = u_scoreboard.model.stat_full;
-    low_before = u_scoreboard.model.pushed_out[low_class];
     zone_y_slots.delete();
     zone_hold_slots.delete();
 
@@ -359,92 +343,22 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
               slot_s
               ));
 
-    // Expected holds and removals of Y around the two slots
-    expected_holds.delete();
-    expected_y.delete();
-    case (variant)
-      ZONE_DEPART_SAME, ZONE_DEPART_GAP, ZONE_PUSHOUT_NEXT, ZONE_EARLY:
-      expected_holds = {slot_s + 1};
-      ZONE_PUSHOUT_ADMIT, ZONE_PUSHOUT_LATE, ZONE_VICTIM: expected_holds = {slot_s};
-      ZONE_THRESHOLD: expected_holds = {slot_s, slot_s + 1};
-      ZONE_BUSY: expected_y = {slot_s, slot_s + 1};
-      default: ;
-    endcase
-    window_first = (slot_a < slot_s) ? slot_a : slot_s;
-    seen_y.delete();
-    foreach (zone_y_slots[i])
-    if (zone_y_slots[i] >= window_first && zone_y_slots[i] <= slot_s + 2)
-      seen_y.push_back(zone_y_slots[i]);
     tb_note($sformatf(
-            "round %0d: A left in slot %0d, S admitted in %0d and left in %0d, %s%s, %s%s",
+            "round %0d: A left in slot %0d, S admitted in %0d and left in %0d, %0d stamps raised so far",
             round,
             slot_a,
             slot_s,
             u_scoreboard.model.removed_slot[flow_s],
-            "class 0 held in",
-            slot_list(
-                zone_hold_slots
-            ),
-            "Y left in",
-            slot_list(
-                seen_y
-            )
+            u_scoreboard.model.stat_raise
             ));
-    if (expected_holds.size() != 0 && zone_hold_slots.size() == 0)
-      tb_fail($sformatf(
-              "round %0d: class 0 never met the case, expected in slots%s",
-              round,
-              slot_list(
-                  expected_holds
-              )
-              ));
-
-    // Report what else differs from a hold
-    if (u_scoreboard.model.removed_slot[flow_s] != slot_s + 2)
-      tb_miss("S left after it became visible", $sformatf(
-              "round %0d, slot %0d, visible in %0d",
-              round,
-              u_scoreboard.model.removed_slot[flow_s],
-              slot_s + 2
-              ));
-    if (zone_hold_slots != expected_holds ||
-        u_scoreboard.model.stat_zone_hold - holds_before != expected_holds.size())
-      tb_miss("class 0 held in other slots", $sformatf(
-              "round %0d, held in%s (%0d held slots in all), expected%s",
-              round,
-              slot_list(
-                  zone_hold_slots
-              ),
-              u_scoreboard.model.stat_zone_hold - holds_before,
-              slot_list(
-                  expected_holds
-              )
-              ));
-    if (seen_y != expected_y)
-      tb_miss("Y left in other slots", $sformatf(
-              "round %0d, left in%s, expected%s", round, slot_list(seen_y), slot_list(expected_y)));
-    case (variant)
-      ZONE_PUSHOUT_ADMIT, ZONE_PUSHOUT_LATE, ZONE_PUSHOUT_NEXT:
-      if (u_scoreboard.model.stat_fallback - fallbacks_before == 0 ||
-          u_scoreboard.model.stat_full - full_before == 0)
-        tb_miss("no full discard fell back past the held class", $sformatf("round %0d", round));
-      ZONE_VICTIM:
-      if (u_scoreboard.model.pushed_out[low_class] - low_before != 1 ||
-          u_scoreboard.model.stat_fallback != fallbacks_before)
-        tb_miss($sformatf("the low discard did not take class %0d", low_class), $sformatf(
-                "round %0d", round));
-      ZONE_THRESHOLD:
-      if (u_scoreboard.model.stat_threshold != threshold_before)
-        tb_miss("a threshold discard ran while class 0 was held", $sformatf("round %0d", round));
-      default: ;
-    endcase
-    holds_total += expected_holds.size();
   end
 
   zone_watch = 0;
   fair_on = 0;
   fair_report("Y, A and S");
-  tb_note($sformatf("%0d rounds, %0d held slots of class 0", $size(variants), holds_total));
+  if (u_scoreboard.model.stat_raise == 0) tb_fail("no stamp was raised to V");
+  tb_note($sformatf(
+          "%0d rounds, %0d stamps raised to V", $size(variants), u_scoreboard.model.stat_raise));
   finish_test();
 endtask
 
