@@ -104,8 +104,9 @@ Every decision is registered at the end of phase A. Phase B applies it.
 from a finish time and bucket that its window entry already holds, and
 ``sqm_departure`` places it into its head window by compares of bucket
 positions. A flow that becomes backlogged in slot k is stamped over phase B
-of slot k and phase A of slot k + 1, and it is inserted in phase B of slot
-k + 1, so it can be a head from slot k + 2 (``VISIBLE_LATENCY``). The RAM
+of slot k and phase A of slot k + 1, raised to V if slot k or k + 1 passes
+it, and inserted in phase B of slot k + 1, so it can be a head from slot
+k + 2 (``VISIBLE_LATENCY``). The RAM
 writes of the slot are issued from phase B on. Forwarding in
 ``sqm_queue_mem`` makes every write of slot k visible to every read issued
 from ``S(k + 1)`` on.
@@ -186,18 +187,48 @@ Stamps of new flows
      - Work
    * - phase B of slot k
      - read flow state merged with step 1, both sums ``Fp + L w`` and
-       ``V + L w`` and the distance ``Fp - V``, with V after step 1
+       ``V + L w`` and the distance ``Fp - V``, with V after step 1, and the
+       finish time and position of a step-3 pushout of the class
    * - phase A of slot k + 1
-     - choice of the base, bucket and zone of the finish time
+     - choice of the base, bucket and zone of the finish time, and two
+       compares of each sum: with the pushout of slot k and with the head
+       of the class in slot k + 1
    * - phase B of slot k + 1
-     - frontier compare and insert into the head window, calendar set
+     - choice of the raised or unraised stamp, frontier compare and insert
+       into the head window, calendar set
    * - slot k + 2
      - the flow can be a head, table writes of the insert
+
+The stamp is checked against V after slot k + 1. That value is one of three.
+It is V after step 1 of slot k when neither step 3 of slot k nor slot k + 1
+removes from the class, and neither sum lies behind it. It is the finish
+time of the head pushed out in step 3 of slot k when only that removal
+happens. It is the finish time of the class's head in slot k + 1 when slot
+k + 1 removes it, by departure or pushout. The class cannot restart in
+slot k + 1, because the flow counts toward it.
+
+``sqm_virtual_time`` therefore registers two stamps at the end of phase A of
+slot k + 1. The first is raised to the pushout of slot k when it lies behind
+it, and the second to the head of slot k + 1, which ``sqm_departure`` selects
+by the class of the flow from the registered heads. Each compare is a 48-bit
+subtract of its own, made for both sums, and the base choice selects the
+result. A raised stamp takes the position that the entry of the removed head
+already carries, so no bucket is formed from it. ``sqm_departure`` also
+registers at the end of that phase A whether the decision removes from the
+class of the flow, and in phase B of slot k + 1 ``sqm_departure_apply``
+selects the second stamp with that register and the first otherwise.
+
+The selected stamp is the first insert of slot k + 1. In the tables it goes
+behind every flow written before it and ahead of the restamp of slot k + 1.
+When the pushout of slot k restamps its flow into the same list, the window
+and ``sqm_walker`` place the stamp before that restamp, as for an unraised
+stamp (see Head windows). This is the insertion order that the specification
+gives for a raised stamp.
 
 Until it is inserted, the flow counts toward its class, so the class does not
 restart under it, but it is not in the window. An admission to the flow in
 slot k + 1 is recorded as the next packet of the inserted entry, and its
-finish time is added to the stamp in phase B of slot k + 1.
+finish time is added to the selected stamp in phase B of slot k + 1.
 
 A discard is due only when a class has a visible head, and a threshold
 discard only when a low-loss-priority class has one. The admission and the

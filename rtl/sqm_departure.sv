@@ -62,11 +62,14 @@ module sqm_departure
     output epoch_t    o_vt_stamp_prev_epoch,
     output logic      o_vt_stamp_prev_valid,
     output product_t  o_vt_stamp_product,
-    input  finish_t   i_vt_stamp_finish,
-    input  position_t i_vt_stamp_position,
+    output finish_t   o_vt_head_finish,
+    output position_t o_vt_head_position,
+    input  finish_t   i_vt_stamp_finish     [          2],
+    input  position_t i_vt_stamp_position   [          2],
     output logic      o_vt_step3_valid,
     output class_id_t o_vt_step3_class,
     output finish_t   o_vt_step3_finish,
+    output position_t o_vt_step3_position,
     output logic      o_vt_step3_empty,
     output class_id_t o_vt_removed_class,
     input  epoch_t    i_vt_removed_epoch,
@@ -211,6 +214,8 @@ module sqm_departure
   logic          pending_valid;
   class_id_t     pending_class;
   flow_id_t      pending_flow;
+  finish_t       pending_finish;
+  logic          stamp_removal_r;
 
   logic          fetch_any;
   flow_id_t      fetch_next_flow;
@@ -314,7 +319,7 @@ module sqm_departure
       .i_pending_valid       (pending_valid),
       .i_pending_class       (pending_class),
       .i_pending_flow        (pending_flow),
-      .i_pending_finish      (i_vt_stamp_finish),
+      .i_pending_finish      (pending_finish),
       .i_ins                 (ins),
       .i_insert_entry        (insert_entry),
       .i_append_valid        (append_valid),
@@ -373,6 +378,18 @@ module sqm_departure
       .i_weight_place        (refresh_place)
   );
 
+  // Hand the virtual time the head that the next removal of the stamped class takes
+  always_comb begin
+    o_vt_head_finish   = '0;
+    o_vt_head_position = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (pending_class == class_id_t'(c)) begin
+        o_vt_head_finish   = head[c].finish;
+        o_vt_head_position = head[c].position;
+      end
+    end
+  end
+
   assign o_tx_credit    = tx_credit;
   assign o_invalid_take = phase_a && i_invalid_discard;
   assign o_pushout_take = pushout;
@@ -397,6 +414,15 @@ module sqm_departure
       removal_class_r <= removal_class;
       threshold_r     <= i_discard_threshold;
       cand_r          <= i_cand;
+    end
+  end
+
+  // Register whether the decision removes the head of the class of the pending stamp
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stamp_removal_r <= 1'b0;
+    end else if (phase_a) begin
+      stamp_removal_r <= (depart || pushout) && (removal_class == pending_class);
     end
   end
 
@@ -474,11 +500,13 @@ module sqm_departure
       .o_vt_stamp_prev_epoch (o_vt_stamp_prev_epoch),
       .o_vt_stamp_prev_valid (o_vt_stamp_prev_valid),
       .o_vt_stamp_product    (o_vt_stamp_product),
+      .i_stamp_removal       (stamp_removal_r),
       .i_vt_stamp_finish     (i_vt_stamp_finish),
       .i_vt_stamp_position   (i_vt_stamp_position),
       .o_vt_step3_valid      (o_vt_step3_valid),
       .o_vt_step3_class      (o_vt_step3_class),
       .o_vt_step3_finish     (o_vt_step3_finish),
+      .o_vt_step3_position   (o_vt_step3_position),
       .o_vt_step3_empty      (o_vt_step3_empty),
       .o_vt_removed_class    (o_vt_removed_class),
       .i_vt_removed_epoch    (i_vt_removed_epoch),
@@ -517,6 +545,7 @@ module sqm_departure
       .o_pending_valid       (pending_valid),
       .o_pending_class       (pending_class),
       .o_pending_flow        (pending_flow),
+      .o_pending_finish      (pending_finish),
       .o_product_valid       (link_product_valid),
       .o_product             (link_product),
       .o_removed_valid       (o_removed_valid),
@@ -687,6 +716,19 @@ module sqm_departure
   endproperty
   a_take :
   assert property (p_take);
+
+  // Check the head handed to the virtual time is the one that a removal of its class takes
+  property p_stamp_head;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (phase_b && (depart_r || pushout_r) && (removal_class_r == pending_class)) |->
+      (o_vt_step3_finish == $past(
+        o_vt_head_finish
+    )) && (o_vt_step3_position == $past(
+        o_vt_head_position
+    ));
+  endproperty
+  a_stamp_head :
+  assert property (p_stamp_head);
 
   // Check a reused descriptor comes from the removal of the same slot
   property p_reuse;

@@ -55,11 +55,13 @@ module sqm_departure_apply
     output epoch_t    o_vt_stamp_prev_epoch,
     output logic      o_vt_stamp_prev_valid,
     output product_t  o_vt_stamp_product,
-    input  finish_t   i_vt_stamp_finish,
-    input  position_t i_vt_stamp_position,
+    input  logic      i_stamp_removal,
+    input  finish_t   i_vt_stamp_finish     [2],
+    input  position_t i_vt_stamp_position   [2],
     output logic      o_vt_step3_valid,
     output class_id_t o_vt_step3_class,
     output finish_t   o_vt_step3_finish,
+    output position_t o_vt_step3_position,
     output logic      o_vt_step3_empty,
     output class_id_t o_vt_removed_class,
     input  epoch_t    i_vt_removed_epoch,
@@ -102,6 +104,7 @@ module sqm_departure_apply
     output logic                              o_pending_valid,
     output class_id_t                         o_pending_class,
     output flow_id_t                          o_pending_flow,
+    output finish_t                           o_pending_finish,
     output logic                              o_product_valid,
     output product_fill_t                     o_product,
 
@@ -167,6 +170,8 @@ module sqm_departure_apply
   desc_id_t      product_desc_r;
   desc_id_t      product_out_desc_r;
   product_t      after_product;
+  finish_t       stamp_finish;
+  position_t     stamp_position;
 
   // Merge the removal of step 1 into the state of the admitted flow
   always_comb begin
@@ -383,12 +388,21 @@ module sqm_departure_apply
     end
   end
 
+  // Place a stamp that the pushout of its slot passes at the position of the removed head
+  always_comb begin
+    o_vt_step3_position = victim.position;
+  end
+
+  // Take the stamp raised to the head that this slot removes from the class of the flow
+  assign stamp_finish   = i_stamp_removal ? i_vt_stamp_finish[1] : i_vt_stamp_finish[0];
+  assign stamp_position = i_stamp_removal ? i_vt_stamp_position[1] : i_vt_stamp_position[0];
+
   // Insert the flow stamped in the last slot, so that it is a head from the next slot on
   always_comb begin
     o_stamp_entry           = '0;
     o_stamp_entry.flow      = pending_r.flow;
-    o_stamp_entry.position  = i_vt_stamp_position;
-    o_stamp_entry.finish    = i_vt_stamp_finish;
+    o_stamp_entry.position  = stamp_position;
+    o_stamp_entry.finish    = stamp_finish;
     o_stamp_entry.ready     = 1'b1;
     o_stamp_entry.head_desc = pending_r.desc;
     o_stamp_entry.handle    = pending_r.handle;
@@ -447,9 +461,9 @@ module sqm_departure_apply
           valid: i_phase_b && pending_r.valid,
           restamp: 1'b0,
           class_id: pending_r.class_id,
-          position: i_vt_stamp_position,
+          position: stamp_position,
           flow : pending_r.flow,
-          finish: i_vt_stamp_finish,
+          finish: stamp_finish,
           head_desc: pending_r.desc,
           empty: 1'b0,
           late: 1'b0
@@ -458,6 +472,7 @@ module sqm_departure_apply
   assign o_pending_valid = pending_r.valid;
   assign o_pending_class = pending_r.class_id;
   assign o_pending_flow = pending_r.flow;
+  assign o_pending_finish = stamp_finish;
 
   // Report what the removal leaves in its bucket
   assign o_removed_empties = removed && victim.is_last;
@@ -574,6 +589,15 @@ module sqm_departure_apply
   endproperty
   a_slot_writes :
   assert property (p_slot_writes);
+
+  // Check the stamp is chosen by the removal of this slot from its class
+  property p_stamp_removal;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_phase_b && pending_r.valid) |->
+      (i_stamp_removal == (removed && (i_removal_class == pending_r.class_id)));
+  endproperty
+  a_stamp_removal :
+  assert property (p_stamp_removal);
 
   // Check the next packet of a removed head has its finish time and bucket
   property p_restamp_ready;

@@ -555,6 +555,66 @@ module sqm_head_window_plan
   a_queue_room :
   assert property (p_queue_room);
 
+  // Track the position of the last removal since the last restart, and whether its list still
+  // holds flows. Bucket first of that list names the removed flow, which has left it.
+  logic      removal_seen_r;
+  position_t removal_position_r;
+  logic      removal_left_r;
+  logic      removal_seen;
+  position_t removal_position;
+  logic      removal_left;
+
+  always_comb begin
+    removal_seen     = removal_seen_r;
+    removal_position = removal_position_r;
+    removal_left     = removal_left_r;
+    if (i_phase_b && i_remove && (state_r.count != '0)) begin
+      removal_seen     = 1'b1;
+      removal_position = i_entries[0].position;
+      removal_left     = !i_entries[0].is_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      removal_seen_r <= 1'b0;
+    end else if (i_phase_b && i_restart) begin
+      removal_seen_r <= 1'b0;
+    end else begin
+      removal_seen_r <= removal_seen;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    removal_position_r <= removal_position;
+    removal_left_r     <= removal_left;
+  end
+
+  // Check every insert lands at or after the last removal in zone order, so that the list of
+  // that removal stays first in its class until it empties
+  for (genvar n = 0; n < 2; n++) begin : g_insert_order
+    property p_insert_after_removal;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      (i_phase_b && i_insert_valid[n] && removal_seen) |-> (rel(
+          i_insert[n].position, i_zone_after
+      ) >= rel(
+          removal_position, i_zone_after
+      ));
+    endproperty
+    a_insert_after_removal :
+    assert property (p_insert_after_removal);
+  end
+
+  // Check the walker never enters the list of the last removal by search while that list holds
+  // flows, because bucket first of that list is stale
+  property p_search_entry;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_phase_b && state_r.result_pending && i_first_valid && !i_restart && removal_seen &&
+     removal_left) |-> (state_r.result_position != removal_position);
+  endproperty
+  a_search_entry :
+  assert property (p_search_entry);
+
 `endif
 
 endmodule

@@ -133,11 +133,14 @@ module sqm_top
   epoch_t                          vt_stamp_prev_epoch;
   logic                            vt_stamp_prev_valid;
   product_t                        vt_stamp_product;
-  finish_t                         vt_stamp_finish;
-  position_t                       vt_stamp_position;
+  finish_t                         vt_head_finish;
+  position_t                       vt_head_position;
+  finish_t                         vt_stamp_finish      [          2];
+  position_t                       vt_stamp_position    [          2];
   logic                            vt_step3_valid;
   class_id_t                       vt_step3_class;
   finish_t                         vt_step3_finish;
+  position_t                       vt_step3_position;
   logic                            vt_step3_empty;
   class_id_t                       vt_removed_class;
   epoch_t                          vt_removed_epoch;
@@ -541,11 +544,14 @@ module sqm_top
       .i_stamp_prev_epoch (vt_stamp_prev_epoch),
       .i_stamp_prev_valid (vt_stamp_prev_valid),
       .i_stamp_product    (vt_stamp_product),
+      .i_head_finish      (vt_head_finish),
+      .i_head_position    (vt_head_position),
       .o_stamp_finish     (vt_stamp_finish),
       .o_stamp_position   (vt_stamp_position),
       .i_step3_valid      (vt_step3_valid),
       .i_step3_class      (vt_step3_class),
       .i_step3_finish     (vt_step3_finish),
+      .i_step3_position   (vt_step3_position),
       .i_step3_empty      (vt_step3_empty),
       .i_removed_class    (vt_removed_class),
       .o_removed_epoch    (vt_removed_epoch),
@@ -606,11 +612,14 @@ module sqm_top
       .o_vt_stamp_prev_epoch (vt_stamp_prev_epoch),
       .o_vt_stamp_prev_valid (vt_stamp_prev_valid),
       .o_vt_stamp_product    (vt_stamp_product),
+      .o_vt_head_finish      (vt_head_finish),
+      .o_vt_head_position    (vt_head_position),
       .i_vt_stamp_finish     (vt_stamp_finish),
       .i_vt_stamp_position   (vt_stamp_position),
       .o_vt_step3_valid      (vt_step3_valid),
       .o_vt_step3_class      (vt_step3_class),
       .o_vt_step3_finish     (vt_step3_finish),
+      .o_vt_step3_position   (vt_step3_position),
       .o_vt_step3_empty      (vt_step3_empty),
       .o_vt_removed_class    (vt_removed_class),
       .i_vt_removed_epoch    (vt_removed_epoch),

@@ -20,19 +20,23 @@ module sqm_virtual_time
     input finish_t   i_step1_finish,
     input logic      i_step1_empty,
 
-    // Stamp of a newly backlogged flow after step 1, ready in the next phase B
+    // Stamp of a newly backlogged flow after step 1, ready in the next phase B. Index 1 is the
+    // stamp when that phase B removes the head of its class, index 0 when it does not.
     input  class_id_t i_stamp_class,
     input  finish_t   i_stamp_prev_finish,
     input  epoch_t    i_stamp_prev_epoch,
     input  logic      i_stamp_prev_valid,
     input  product_t  i_stamp_product,
-    output finish_t   o_stamp_finish,
-    output position_t o_stamp_position,
+    input  finish_t   i_head_finish,
+    input  position_t i_head_position,
+    output finish_t   o_stamp_finish     [2],
+    output position_t o_stamp_position   [2],
 
     // Step-3 pushout
     input logic      i_step3_valid,
     input class_id_t i_step3_class,
     input finish_t   i_step3_finish,
+    input position_t i_step3_position,
     input logic      i_step3_empty,
 
     // Epoch of the removed class before a restart
@@ -45,23 +49,36 @@ module sqm_virtual_time
     output finish_t o_virtual   [NUM_CLASSES]
 );
 
-  finish_t virtual_r            [NUM_CLASSES];
-  logic    zone_r               [NUM_CLASSES];
-  epoch_t  epoch_r              [NUM_CLASSES];
-  finish_t virtual_mid          [NUM_CLASSES];
-  logic    zone_mid             [NUM_CLASSES];
-  epoch_t  epoch_mid            [NUM_CLASSES];
-  finish_t virtual_nxt          [NUM_CLASSES];
-  logic    zone_nxt             [NUM_CLASSES];
-  epoch_t  epoch_nxt            [NUM_CLASSES];
-  finish_t stamp_virtual;
-  epoch_t  stamp_epoch;
-  finish_t stamp_from_prev_r;
-  finish_t stamp_from_virtual_r;
-  finish_t stamp_distance_r;
-  logic    stamp_prev_ok_r;
-  shift_t  stamp_shift_r;
-  finish_t stamp_finish;
+  finish_t   virtual_r               [NUM_CLASSES];
+  logic      zone_r                  [NUM_CLASSES];
+  epoch_t    epoch_r                 [NUM_CLASSES];
+  finish_t   virtual_mid             [NUM_CLASSES];
+  logic      zone_mid                [NUM_CLASSES];
+  epoch_t    epoch_mid               [NUM_CLASSES];
+  finish_t   virtual_nxt             [NUM_CLASSES];
+  logic      zone_nxt                [NUM_CLASSES];
+  epoch_t    epoch_nxt               [NUM_CLASSES];
+  finish_t   stamp_virtual;
+  epoch_t    stamp_epoch;
+  finish_t   stamp_from_prev_r;
+  finish_t   stamp_from_virtual_r;
+  finish_t   stamp_distance_r;
+  logic      stamp_prev_ok_r;
+  shift_t    stamp_shift_r;
+  finish_t   stamp_finish;
+  position_t stamp_position;
+  logic      stamp_pushed_r;
+  finish_t   stamp_pushed_finish_r;
+  position_t stamp_pushed_position_r;
+  logic      raise_pushed;
+  logic      raise_head;
+
+  // Test whether a finish time lies behind a virtual time, modulo 2^48
+  function automatic logic behind(input finish_t finish, input finish_t virtual_time);
+    finish_t distance;
+    distance = finish - virtual_time;
+    return distance[FIN_W-1];
+  endfunction
 
   function automatic shift_t shift_of(input class_id_t class_id);
     shift_t shift;
@@ -155,17 +172,45 @@ module sqm_virtual_time
     end
   end
 
-  always_comb begin
-    finish_t span_mask;
-    span_mask = ~((FIN_W'(1) << stamp_shift_r) - FIN_W'(1));
-    stamp_finish = (stamp_prev_ok_r && ((stamp_distance_r & span_mask) == '0)) ?
-        stamp_from_prev_r : stamp_from_virtual_r;
+  // Keep a pushout of the stamped class in the same slot, which V takes after the stamp
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stamp_pushed_r <= 1'b0;
+    end else if (i_phase_b) begin
+      stamp_pushed_r <= i_step3_valid && (i_step3_class == i_stamp_class);
+    end
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_phase_b) begin
+      stamp_pushed_finish_r   <= i_step3_finish;
+      stamp_pushed_position_r <= i_step3_position;
+    end
+  end
+
+  // Choose the base, and compare the stamp with every later value of V before the insert:
+  // the pushout of its own slot, or the head of its class that the slot of the insert removes.
+  // Both sums are compared, so that the base choice selects a compare result.
+  always_comb begin
+    finish_t span_mask;
+    logic    from_prev;
+    span_mask = ~((FIN_W'(1) << stamp_shift_r) - FIN_W'(1));
+    from_prev = stamp_prev_ok_r && ((stamp_distance_r & span_mask) == '0);
+    stamp_finish = from_prev ? stamp_from_prev_r : stamp_from_virtual_r;
+    stamp_position = position_of(stamp_finish, stamp_shift_r, BUCKET_W);
+    raise_pushed = stamp_pushed_r && (from_prev ? behind(stamp_from_prev_r, stamp_pushed_finish_r) :
+                                      behind(stamp_from_virtual_r, stamp_pushed_finish_r));
+    raise_head = from_prev ? behind(stamp_from_prev_r, i_head_finish) :
+        behind(stamp_from_virtual_r, i_head_finish);
+  end
+
+  // Raise the stamp to V when V has passed it, and place it at V's position
+  always_ff @(posedge i_clk) begin
     if (i_phase_a) begin
-      o_stamp_finish   <= stamp_finish;
-      o_stamp_position <= position_of(stamp_finish, stamp_shift_r, BUCKET_W);
+      o_stamp_finish[0]   <= raise_pushed ? stamp_pushed_finish_r : stamp_finish;
+      o_stamp_position[0] <= raise_pushed ? stamp_pushed_position_r : stamp_position;
+      o_stamp_finish[1]   <= raise_head ? i_head_finish : stamp_finish;
+      o_stamp_position[1] <= raise_head ? i_head_position : stamp_position;
     end
   end
 

@@ -592,6 +592,88 @@ task automatic case_lister_half();
   end_case();
 endtask
 
+// Stamps that the virtual time passes before their flows are visible
+task automatic case_raise();
+  int unsigned bucket_100 = 1600 / WEIGHT_SCALE;
+  int unsigned quarter = 4 / WEIGHT_SCALE;
+  start_case("raise");
+
+  // Flow 1 is pushed out in the slot that stamps flow 3, the slot after the stamp of flow 2
+  $display("case %s: a far head pushed out past two flows stamped behind it", case_name);
+  block_credits();
+  push_class = 0;
+  push_count = 1;
+  push_mode  = PUSH_CLASS;
+  send(1, 576);
+  send(2, 4);
+  send(3, 4);
+  wait_sent();
+  wait_slots(4);
+  push_mode = PUSH_NONE;
+  drain();
+  expect_reach("raised stamps", model.raises, 2);
+  expect_reach("raises by the removal of the next slot", model.raises_by_next_removal, 1);
+
+  // Flow 6 is raised into bucket 100, where flow 5 waits and flow 4 restamps, the pushout
+  // falling into its own slot or the next one
+  for (int unsigned gap = 0; gap < 4; gap++) begin
+    $display("case %s: a flow raised into a list that holds flows, pushout %0d slots later",
+             case_name, gap);
+    block_credits();
+    send_length(4, bucket_100);
+    send_length(4, quarter);
+    send_length(5, bucket_100 + quarter);
+    wait_sent();
+    wait_slots(4);
+    send(6, 1);
+    wait_slots(gap);
+    push_class = 0;
+    push_count = 1;
+    push_mode  = PUSH_CLASS;
+    wait_slots(4);
+    push_mode = PUSH_NONE;
+    drain();
+  end
+  expect_reach("raises behind a flow of the list", model.raises_behind_flow, 2);
+  expect_reach("raises ahead of a flow of the list", model.raises_ahead_of_flow, 2);
+
+  // Flow 7 departs far ahead of flow 8 as the MAC is released around the stamp of flow 8
+  for (int unsigned gap = 0; gap < 6; gap++) begin
+    $display("case %s: a far head departs around a new stamp, %0d slots after the release",
+             case_name, gap);
+    block_credits();
+    send(7, 576);
+    send(7, 8);
+    send(9, 300);
+    wait_sent();
+    wait_slots(4);
+    mac_mode = MAC_READY;
+    wait_slots(gap);
+    send(8, 2);
+    drain();
+  end
+  expect_reach("raises by a departure", model.raises_by_departure, 1);
+
+  $display("case %s: new flows of random lengths with stalls and pushouts", case_name);
+  gen_first     = 10;
+  gen_count     = 12;
+  gen_min_steps = 4;
+  gen_max_steps = 576;
+  gen_due_span  = 0;
+  gen_percent   = 60;
+  mac_mode      = MAC_RANDOM;
+  mac_percent   = 30;
+  push_mode     = PUSH_RANDOM;
+  push_percent  = 30;
+  gen_mode      = GEN_NEW_FLOW;
+  wait_slots(3000);
+  push_mode = PUSH_NONE;
+  drain();
+  expect_reach("raised stamps", model.raises, 100);
+  expect_reach("raises by the removal of the next slot", model.raises_by_next_removal, 20);
+  end_case();
+endtask
+
 // Random traffic over every class with stalls and pushouts
 task automatic case_random();
   start_case("random");
@@ -676,6 +758,10 @@ task automatic run_cases(string name);
   end
   if (all || name == "lister_half") begin
     case_lister_half();
+    known = 1'b1;
+  end
+  if (all || name == "raise") begin
+    case_raise();
     known = 1'b1;
   end
   if (all || name == "random") begin

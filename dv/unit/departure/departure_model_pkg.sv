@@ -45,6 +45,7 @@ package departure_model_pkg;
     int unsigned     epoch                  [];
     int unsigned     shift                  [];
     int unsigned     class_packets          [];
+    longint          removal_slot           [];
     int unsigned     backlog                [] [$];
     int unsigned     class_due              [] [$];
 
@@ -64,6 +65,11 @@ package departure_model_pkg;
     int unsigned     previous_finish_stamps;
     int unsigned     half_choices;
     int unsigned     restamp_insert_slots;
+    int unsigned     raises;
+    int unsigned     raises_by_next_removal;
+    int unsigned     raises_by_departure;
+    int unsigned     raises_behind_flow;
+    int unsigned     raises_ahead_of_flow;
 
     function new(int unsigned classes, int unsigned flows, int unsigned buckets_per_zone,
                  int unsigned depth);
@@ -84,6 +90,7 @@ package departure_model_pkg;
       epoch         = new[classes];
       shift         = new[classes];
       class_packets = new[classes];
+      removal_slot  = new[classes];
       backlog       = new[classes];
       class_due     = new[classes];
       reset();
@@ -106,6 +113,7 @@ package departure_model_pkg;
         zone[c]          = 0;
         epoch[c]         = 0;
         class_packets[c] = 0;
+        removal_slot[c]  = -1;
         backlog[c].delete();
         class_due[c].delete();
       end
@@ -126,6 +134,11 @@ package departure_model_pkg;
       previous_finish_stamps = 0;
       half_choices           = 0;
       restamp_insert_slots   = 0;
+      raises                 = 0;
+      raises_by_next_removal = 0;
+      raises_by_departure    = 0;
+      raises_behind_flow     = 0;
+      raises_ahead_of_flow   = 0;
     endfunction
 
     // Calendar position of a finish time
@@ -226,6 +239,7 @@ package departure_model_pkg;
       removal.packet   = packets[flow].pop_front();
       removed_finish   = finish[flow];
       class_packets[class_id]--;
+      removal_slot[class_id] = slot;
 
       // Retire the oldest due time of the class, whichever packet left
       void'(class_due[class_id].pop_front());
@@ -322,6 +336,37 @@ package departure_model_pkg;
       class_packets[class_id]++;
       class_due[class_id].push_back(packet.due);
       return new_head;
+    endfunction
+
+    // Raise the stamp of every flow that is visible from the next slot and that the virtual time
+    // of its class has passed, keeping its insertion order. The class of this slot's departure,
+    // or -1, only counts the raises.
+    function void check_stamps(int departed_class);
+      for (int unsigned c = 0; c < num_classes; c++) begin
+        foreach (backlog[c][i]) begin
+          int unsigned flow = backlog[c][i];
+          if (visible_slot[flow] == slot + 1 &&
+              ((finish[flow] - virtual_time[c]) & FINISH_MASK) >= (64'd1 << (FINISH_BITS - 1))) begin
+            finish[flow] = virtual_time[c];
+            raises++;
+            if (removal_slot[c] == slot) raises_by_next_removal++;
+            if (departed_class == int'(c)) raises_by_departure++;
+
+            // Record the flows of its new list that it follows or goes before
+            foreach (backlog[c][j]) begin
+              int unsigned other = backlog[c][j];
+              if (other != flow && (rank_of(
+                      other, 1'b1
+                  ) >> INSERTION_WIDTH) == (rank_of(
+                      flow, 1'b1
+                  ) >> INSERTION_WIDTH)) begin
+                if (insertion[other] < insertion[flow]) raises_behind_flow++;
+                else raises_ahead_of_flow++;
+              end
+            end
+          end
+        end
+      end
     endfunction
 
     function int unsigned total_packets();

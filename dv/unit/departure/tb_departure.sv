@@ -108,11 +108,14 @@ module tb_departure
   epoch_t                                  vt_stamp_prev_epoch;
   logic                                    vt_stamp_prev_valid;
   product_t                                vt_stamp_product;
-  finish_t                                 vt_stamp_finish;
-  position_t                               vt_stamp_position;
+  finish_t                                 vt_head_finish;
+  position_t                               vt_head_position;
+  finish_t                                 vt_stamp_finish          [          2];
+  position_t                               vt_stamp_position        [          2];
   logic                                    vt_step3_valid;
   class_id_t                               vt_step3_class;
   finish_t                                 vt_step3_finish;
+  position_t                               vt_step3_position;
   logic                                    vt_step3_empty;
   class_id_t                               vt_removed_class;
   epoch_t                                  vt_removed_epoch;
@@ -435,11 +438,14 @@ module tb_departure
       .i_stamp_prev_epoch (vt_stamp_prev_epoch),
       .i_stamp_prev_valid (vt_stamp_prev_valid),
       .i_stamp_product    (vt_stamp_product),
+      .i_head_finish      (vt_head_finish),
+      .i_head_position    (vt_head_position),
       .o_stamp_finish     (vt_stamp_finish),
       .o_stamp_position   (vt_stamp_position),
       .i_step3_valid      (vt_step3_valid),
       .i_step3_class      (vt_step3_class),
       .i_step3_finish     (vt_step3_finish),
+      .i_step3_position   (vt_step3_position),
       .i_step3_empty      (vt_step3_empty),
       .i_removed_class    (vt_removed_class),
       .o_removed_epoch    (vt_removed_epoch),
@@ -499,11 +505,14 @@ module tb_departure
       .o_vt_stamp_prev_epoch (vt_stamp_prev_epoch),
       .o_vt_stamp_prev_valid (vt_stamp_prev_valid),
       .o_vt_stamp_product    (vt_stamp_product),
+      .o_vt_head_finish      (vt_head_finish),
+      .o_vt_head_position    (vt_head_position),
       .i_vt_stamp_finish     (vt_stamp_finish),
       .i_vt_stamp_position   (vt_stamp_position),
       .o_vt_step3_valid      (vt_step3_valid),
       .o_vt_step3_class      (vt_step3_class),
       .o_vt_step3_finish     (vt_step3_finish),
+      .o_vt_step3_position   (vt_step3_position),
       .o_vt_step3_empty      (vt_step3_empty),
       .o_vt_removed_class    (vt_removed_class),
       .i_vt_removed_epoch    (vt_removed_epoch),
@@ -754,6 +763,7 @@ module tb_departure
       end
     end
     if (restamped && new_head) model.restamp_insert_slots++;
+    model.check_stamps(choice);
     model.slot++;
   endfunction
 
@@ -1038,8 +1048,9 @@ module tb_departure
   endtask
 
   task automatic end_case();
-    $display("case %s: %0d removals, %0d pushouts, %0d restamps, %0d half-dependent choices",
-             case_name, case_removals, case_pushouts, model.restamps, model.half_choices);
+    $display(
+        "case %s: %0d removals, %0d pushouts, %0d restamps, %0d raised stamps, %0d half-dependent choices",
+        case_name, case_removals, case_pushouts, model.restamps, model.raises, model.half_choices);
     if (!allow_half && model.half_choices != 0) begin
       report("half-dependent choices", "0", $sformatf("%0d", model.half_choices));
     end
