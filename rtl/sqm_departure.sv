@@ -62,8 +62,8 @@ module sqm_departure
     output epoch_t    o_vt_stamp_prev_epoch,
     output logic      o_vt_stamp_prev_valid,
     output product_t  o_vt_stamp_product,
-    output finish_t   o_vt_head_finish,
-    output position_t o_vt_head_position,
+    output finish_t   o_vt_head_finish      [NUM_CLASSES],
+    output position_t o_vt_head_position    [NUM_CLASSES],
     input  finish_t   i_vt_stamp_finish     [          2],
     input  position_t i_vt_stamp_position   [          2],
     output logic      o_vt_step3_valid,
@@ -215,7 +215,6 @@ module sqm_departure
   class_id_t     pending_class;
   flow_id_t      pending_flow;
   finish_t       pending_finish;
-  logic          stamp_removal_r;
 
   logic          fetch_any;
   flow_id_t      fetch_next_flow;
@@ -378,15 +377,11 @@ module sqm_departure
       .i_weight_place        (refresh_place)
   );
 
-  // Hand the virtual time the head that the next removal of the stamped class takes
+  // Hand the virtual time the heads that the next removal of each class takes
   always_comb begin
-    o_vt_head_finish   = '0;
-    o_vt_head_position = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (pending_class == class_id_t'(c)) begin
-        o_vt_head_finish   = head[c].finish;
-        o_vt_head_position = head[c].position;
-      end
+      o_vt_head_finish[c]   = head[c].finish;
+      o_vt_head_position[c] = head[c].position;
     end
   end
 
@@ -414,15 +409,6 @@ module sqm_departure
       removal_class_r <= removal_class;
       threshold_r     <= i_discard_threshold;
       cand_r          <= i_cand;
-    end
-  end
-
-  // Register whether the decision removes the head of the class of the pending stamp
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stamp_removal_r <= 1'b0;
-    end else if (phase_a) begin
-      stamp_removal_r <= (depart || pushout) && (removal_class == pending_class);
     end
   end
 
@@ -500,7 +486,8 @@ module sqm_departure
       .o_vt_stamp_prev_epoch (o_vt_stamp_prev_epoch),
       .o_vt_stamp_prev_valid (o_vt_stamp_prev_valid),
       .o_vt_stamp_product    (o_vt_stamp_product),
-      .i_stamp_removal       (stamp_removal_r),
+      .i_removal_next        (depart || pushout),
+      .i_removal_class_next  (removal_class),
       .i_vt_stamp_finish     (i_vt_stamp_finish),
       .i_vt_stamp_position   (i_vt_stamp_position),
       .o_vt_step3_valid      (o_vt_step3_valid),
@@ -716,19 +703,6 @@ module sqm_departure
   endproperty
   a_take :
   assert property (p_take);
-
-  // Check the head handed to the virtual time is the one that a removal of its class takes
-  property p_stamp_head;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (phase_b && (depart_r || pushout_r) && (removal_class_r == pending_class)) |->
-      (o_vt_step3_finish == $past(
-        o_vt_head_finish
-    )) && (o_vt_step3_position == $past(
-        o_vt_head_position
-    ));
-  endproperty
-  a_stamp_head :
-  assert property (p_stamp_head);
 
   // Check a reused descriptor comes from the removal of the same slot
   property p_reuse;

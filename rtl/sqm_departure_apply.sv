@@ -55,7 +55,8 @@ module sqm_departure_apply
     output epoch_t    o_vt_stamp_prev_epoch,
     output logic      o_vt_stamp_prev_valid,
     output product_t  o_vt_stamp_product,
-    input  logic      i_stamp_removal,
+    input  logic      i_removal_next,
+    input  class_id_t i_removal_class_next,
     input  finish_t   i_vt_stamp_finish     [2],
     input  position_t i_vt_stamp_position   [2],
     output logic      o_vt_step3_valid,
@@ -170,6 +171,7 @@ module sqm_departure_apply
   desc_id_t      product_desc_r;
   desc_id_t      product_out_desc_r;
   product_t      after_product;
+  logic          stamp_removal_r;
   finish_t       stamp_finish;
   position_t     stamp_position;
 
@@ -393,9 +395,18 @@ module sqm_departure_apply
     o_vt_step3_position = victim.position;
   end
 
+  // Register whether the decision removes the head of the class of the pending stamp
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stamp_removal_r <= 1'b0;
+    end else if (i_phase_a) begin
+      stamp_removal_r <= i_removal_next && (i_removal_class_next == pending_r.class_id);
+    end
+  end
+
   // Take the stamp raised to the head that this slot removes from the class of the flow
-  assign stamp_finish   = i_stamp_removal ? i_vt_stamp_finish[1] : i_vt_stamp_finish[0];
-  assign stamp_position = i_stamp_removal ? i_vt_stamp_position[1] : i_vt_stamp_position[0];
+  assign stamp_finish   = stamp_removal_r ? i_vt_stamp_finish[1] : i_vt_stamp_finish[0];
+  assign stamp_position = stamp_removal_r ? i_vt_stamp_position[1] : i_vt_stamp_position[0];
 
   // Insert the flow stamped in the last slot, so that it is a head from the next slot on
   always_comb begin
@@ -594,7 +605,7 @@ module sqm_departure_apply
   property p_stamp_removal;
     @(posedge i_clk) disable iff (!i_rst_n)
     (i_phase_b && pending_r.valid) |->
-      (i_stamp_removal == (removed && (i_removal_class == pending_r.class_id)));
+      (stamp_removal_r == (removed && (i_removal_class == pending_r.class_id)));
   endproperty
   a_stamp_removal :
   assert property (p_stamp_removal);

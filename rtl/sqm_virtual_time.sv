@@ -27,10 +27,10 @@ module sqm_virtual_time
     input  epoch_t    i_stamp_prev_epoch,
     input  logic      i_stamp_prev_valid,
     input  product_t  i_stamp_product,
-    input  finish_t   i_head_finish,
-    input  position_t i_head_position,
-    output finish_t   o_stamp_finish     [2],
-    output position_t o_stamp_position   [2],
+    input  finish_t   i_head_finish      [NUM_CLASSES],
+    input  position_t i_head_position    [NUM_CLASSES],
+    output finish_t   o_stamp_finish     [          2],
+    output position_t o_stamp_position   [          2],
 
     // Step-3 pushout
     input logic      i_step3_valid,
@@ -65,6 +65,9 @@ module sqm_virtual_time
   finish_t   stamp_distance_r;
   logic      stamp_prev_ok_r;
   shift_t    stamp_shift_r;
+  class_id_t stamp_class_r;
+  finish_t   head_finish;
+  position_t head_position;
   finish_t   stamp_finish;
   position_t stamp_position;
   logic      stamp_pushed_r;
@@ -169,6 +172,7 @@ module sqm_virtual_time
       stamp_distance_r <= i_stamp_prev_finish - stamp_virtual;
       stamp_prev_ok_r <= i_stamp_prev_valid && (i_stamp_prev_epoch == stamp_epoch);
       stamp_shift_r <= shift_of(i_stamp_class);
+      stamp_class_r <= i_stamp_class;
     end
   end
 
@@ -188,6 +192,18 @@ module sqm_virtual_time
     end
   end
 
+  // Take the head of the stamped class, which a removal of the class in the next slot takes
+  always_comb begin
+    head_finish   = '0;
+    head_position = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (stamp_class_r == class_id_t'(c)) begin
+        head_finish   = i_head_finish[c];
+        head_position = i_head_position[c];
+      end
+    end
+  end
+
   // Choose the base, and compare the stamp with every later value of V before the insert:
   // the pushout of its own slot, or the head of its class that the slot of the insert removes.
   // Both sums are compared, so that the base choice selects a compare result.
@@ -200,8 +216,8 @@ module sqm_virtual_time
     stamp_position = position_of(stamp_finish, stamp_shift_r, BUCKET_W);
     raise_pushed = stamp_pushed_r && (from_prev ? behind(stamp_from_prev_r, stamp_pushed_finish_r) :
                                       behind(stamp_from_virtual_r, stamp_pushed_finish_r));
-    raise_head = from_prev ? behind(stamp_from_prev_r, i_head_finish) :
-        behind(stamp_from_virtual_r, i_head_finish);
+    raise_head = from_prev ? behind(stamp_from_prev_r, head_finish) :
+        behind(stamp_from_virtual_r, head_finish);
   end
 
   // Raise the stamp to V when V has passed it, and place it at V's position
@@ -209,8 +225,8 @@ module sqm_virtual_time
     if (i_phase_a) begin
       o_stamp_finish[0]   <= raise_pushed ? stamp_pushed_finish_r : stamp_finish;
       o_stamp_position[0] <= raise_pushed ? stamp_pushed_position_r : stamp_position;
-      o_stamp_finish[1]   <= raise_head ? i_head_finish : stamp_finish;
-      o_stamp_position[1] <= raise_head ? i_head_position : stamp_position;
+      o_stamp_finish[1]   <= raise_head ? head_finish : stamp_finish;
+      o_stamp_position[1] <= raise_head ? head_position : stamp_position;
     end
   end
 
@@ -235,6 +251,20 @@ module sqm_virtual_time
   endproperty
   a_one_removal :
   assert property (p_one_removal);
+
+  // Check a removal of the stamped class takes the head that the stamp was compared with
+  property p_stamp_head;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_phase_b && ((i_step1_valid && (i_step1_class == stamp_class_r)) ||
+                   (i_step3_valid && (i_step3_class == stamp_class_r)))) |->
+      ((i_step1_valid ? i_step1_finish : i_step3_finish) == $past(
+        head_finish
+    )) && (!i_step3_valid || (i_step3_position == $past(
+        head_position
+    )));
+  endproperty
+  a_stamp_head :
+  assert property (p_stamp_head);
 
 `endif
 

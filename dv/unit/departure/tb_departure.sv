@@ -108,8 +108,8 @@ module tb_departure
   epoch_t                                  vt_stamp_prev_epoch;
   logic                                    vt_stamp_prev_valid;
   product_t                                vt_stamp_product;
-  finish_t                                 vt_head_finish;
-  position_t                               vt_head_position;
+  finish_t                                 vt_head_finish           [NUM_CLASSES];
+  position_t                               vt_head_position         [NUM_CLASSES];
   finish_t                                 vt_stamp_finish          [          2];
   position_t                               vt_stamp_position        [          2];
   logic                                    vt_step3_valid;
