@@ -61,11 +61,14 @@ module sqm_departure
     output epoch_t    o_vt_stamp_prev_epoch,
     output logic      o_vt_stamp_prev_valid,
     output product_t  o_vt_stamp_product,
-    input  finish_t   i_vt_stamp_finish,
-    input  position_t i_vt_stamp_position,
+    output finish_t   o_vt_head_finish      [NUM_CLASSES],
+    output position_t o_vt_head_position    [NUM_CLASSES],
+    input  finish_t   i_vt_stamp_finish     [          2],
+    input  position_t i_vt_stamp_position   [          2],
     output logic      o_vt_step3_valid,
     output class_id_t o_vt_step3_class,
     output finish_t   o_vt_step3_finish,
+    output position_t o_vt_step3_position,
     output logic      o_vt_step3_empty,
     output class_id_t o_vt_removed_class,
     input  epoch_t    i_vt_removed_epoch,
@@ -210,6 +213,7 @@ module sqm_departure
   logic          pending_valid;
   class_id_t     pending_class;
   flow_id_t      pending_flow;
+  finish_t       pending_finish;
 
   logic          fetch_any;
   flow_id_t      fetch_next_flow;
@@ -311,7 +315,7 @@ module sqm_departure
       .i_pending_valid       (pending_valid),
       .i_pending_class       (pending_class),
       .i_pending_flow        (pending_flow),
-      .i_pending_finish      (i_vt_stamp_finish),
+      .i_pending_finish      (pending_finish),
       .i_ins                 (ins),
       .i_insert_entry        (insert_entry),
       .i_append_valid        (append_valid),
@@ -369,6 +373,14 @@ module sqm_departure
       .i_weight_class        (refresh_class),
       .i_weight_place        (refresh_place)
   );
+
+  // Hand the virtual time the heads that the next removal of each class takes
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      o_vt_head_finish[c]   = head[c].finish;
+      o_vt_head_position[c] = head[c].position;
+    end
+  end
 
   assign o_tx_credit    = tx_credit;
   assign o_invalid_take = phase_a && i_invalid_discard;
@@ -454,11 +466,14 @@ module sqm_departure
       .o_vt_stamp_prev_epoch (o_vt_stamp_prev_epoch),
       .o_vt_stamp_prev_valid (o_vt_stamp_prev_valid),
       .o_vt_stamp_product    (o_vt_stamp_product),
+      .i_removal_next        (depart || pushout),
+      .i_removal_class_next  (removal_class),
       .i_vt_stamp_finish     (i_vt_stamp_finish),
       .i_vt_stamp_position   (i_vt_stamp_position),
       .o_vt_step3_valid      (o_vt_step3_valid),
       .o_vt_step3_class      (o_vt_step3_class),
       .o_vt_step3_finish     (o_vt_step3_finish),
+      .o_vt_step3_position   (o_vt_step3_position),
       .o_vt_step3_empty      (o_vt_step3_empty),
       .o_vt_removed_class    (o_vt_removed_class),
       .i_vt_removed_epoch    (i_vt_removed_epoch),
@@ -497,6 +512,7 @@ module sqm_departure
       .o_pending_valid       (pending_valid),
       .o_pending_class       (pending_class),
       .o_pending_flow        (pending_flow),
+      .o_pending_finish      (pending_finish),
       .o_product_valid       (link_product_valid),
       .o_product             (link_product),
       .o_removed_valid       (o_removed_valid),
