@@ -36,10 +36,11 @@ Design
   case gave a different order in 19 of 68 ``min`` lines that were tried,
   so the case arises in ordinary traffic. The fix needs the zone of a new
   stamp one slot earlier than the RTL forms it. ``zone_hold`` of
-  ``make test`` builds the case and fails the fairness check, and both of
-  its lines are listed in ``dv/tests/cases/known_failures.txt``. Elsewhere
-  the bound holds, and in ``fairness`` no pair comes closer to it than 0.988
-  of the bound.
+  ``make test`` builds the case in twelve rounds. In 8 of them the fairness
+  bound breaks and the new flow leaves after it becomes visible, and both of
+  its lines are listed with these misses in
+  ``dv/tests/cases/known_failures.txt``. Elsewhere the bound holds, and in
+  ``fairness`` no pair comes closer to it than 0.992 of the bound.
 * The EDD key of a class is the oldest due time of its buffered admissions,
   not the due time of its head packet, so the head of one class can leave
   after the head of another class that is due earlier (design review R32).

@@ -87,10 +87,14 @@ results names the make target that measured it.
 
 No data corruption or hang is known. Every run of the regression compares
 each transmit and discard in order with the reference model and checks
-handle conservation and per-flow order. Its only failures are the
-fairness bound in `zone_hold` and the flow share of discards in two
+handle conservation and per-flow order. Its only failures are
+`zone_hold`, which misses the fairness bound and the other results of a hold
+of the class (design review R30), and the flow share of discards in two
 `loss_ratio` points. Such a miss changes which packet leaves or is pushed
-out first, and it loses or duplicates no packet.
+out first, and it loses or duplicates no packet. A missed target lets every
+later check of its run go on, and a listed run counts as a known failure
+only when it ends with the verdict that `dv/tests/cases/known_failures.txt`
+gives for it (see `dv/README.md`).
 
 ## Using the repository
 

@@ -17,7 +17,7 @@ The script runs the model's own directed test, builds the testbench once per
 configuration named in the lists and runs the lines in parallel. The list
 defaults to `dv/tests/cases/regress.txt`, and `make test` adds
 `dv/tests/cases/mutant_tests.txt`. The script ends with `N passed, N failed,
-N known failures` and fails on a run that `known_failures.txt` does not list.
+N known failures` and fails when any run fails other than as a known failure.
 
 | Variable | Default | Meaning |
 |---|---|---|
@@ -40,6 +40,45 @@ plusargs, and you can rerun it by hand
 `<BUILD_DIR>/<config>/logs/<test>.<seed>.log`, ends with `PASS <test> ...`
 or `FAIL <test> seed=<n> cycle=<c> ...`, or with an RTL assertion's `%Error`
 line, which the script then reports.
+
+## Known failures
+
+A failing run is a known failure only when `dv/tests/cases/known_failures.txt`
+lists its configuration, test and seed and the run ends with the verdict
+that the line gives, where every number stands for any number:
+
+```
+min loss_ratio 1 | miss: flow share error 6.4 % (372 discards), limit 5 % | the pushouts of a class fall on its flows by chance
+```
+
+Any other end of a listed run is a failure, whether it is another message, a
+mismatch against the model, a lost handle, the watchdog, an RTL assertion,
+the time limit or a crash, and the script prints the expected verdict under
+it. A listed run that passes is printed as `LISTED-PASS` and counted as
+failed until you remove its line, and the summary line says how many did so.
+
+A check against a target, rather than against the reference model, does not
+stop the run. These are the loss ratio, class spread and flow share of `loss_ratio`, the fairness
+bound of `fairness` and `fairness_bucket_order`, and in `zone_hold` what
+differs from a hold of the class. A miss is printed on a `MISS` line, the test
+goes on through the drain, handle conservation and every later check, and the
+run then fails with one verdict that gives the failure, if any, and then each
+kind of miss, counted when it recurs (`miss: fairness bound broken (8 times)`).
+
+The mechanism was checked once on a copy of the tree with this testbench and
+the RTL of `c4b5024`, into which the one-line fault of mutant m042 was placed
+as a deliberate test fault (`rtl/sqm_loss_calib_divider.sv` line 86, the add
+of the multiply made a subtract). The list `m042.txt` held the line
+`min loss_ratio 1 +target=8 +mix_percent=140`:
+
+```
+$ BUILD_DIR=build/m042 dv/run_regress.sh m042.txt
+FAIL min loss_ratio 1: FAIL loss_ratio seed=1 cycle=67694 APB read 0x00028 mismatch: expected 0x000b1c74 or 0x000b1c74 seen 0x69d1e4dc PSLVERR=0
+   listed in known_failures.txt with the verdict: miss: flow share error 6.4 % (372 discards), limit 5 %
+0 passed, 1 failed, 0 known failures
+```
+
+The run was counted as a failure, and the script exited with status 1.
 
 ## Runs outside CI
 
@@ -161,7 +200,7 @@ the RTL of `d8623c5` on a loaded machine.
 | `waiting_weight_change`, `waiting_class_change`, `waiting_disable` | A weight, class or enable write while a descriptor of the flow waits, where the class change and the disable are refused. Six rounds then place the transfer from w - 5 to w around the write's completion w, which decides whether the descriptor takes the old or the new entry. |
 | `weight_backlog` | A backlogged flow's weight written from 256 to 1024 and then 128. Its byte share over 800 transmits must lie within 0.03 of its weight share, and rounds around the write check the slot from which stamps use the new weight. |
 | `weight_unfetched` | Weight writes to a flow whose packets wait outside the head window, placed in every slot around the walker's fetch and its first restamp, then 40 writes under random traffic. |
-| `zone_hold` | A new flow stamped into zone 0 while the only visible flow lies in zone 1, in twelve rounds. It expects the class to be held while the new flow is not yet visible (design review R30), which the specification and the RTL do not do, so it is a known failure. |
+| `zone_hold` | A new flow stamped into zone 0 while the only visible flow lies in zone 1, in twelve rounds. It expects the class to be held while the new flow is not yet visible (design review R30), which the specification and the RTL do not do. A round fails when it does not build its case, and reports as misses the fairness bound, the slot in which the new flow leaves, the removals of the flow in zone 1, the held slots and the victim of each discard where they differ from a hold. It is a known failure. |
 | `shift_after_disable` | A bucket shift may be lowered only once its class has no enabled flow left (in `mutant_tests.txt`). |
 
 ## Checks
@@ -200,7 +239,8 @@ ends there:
     |bytes_i * w_i - bytes_j * w_j| <= Lmax_i * w_i + Lmax_j * w_j + 2^K
 
 Lmax is the largest packet of the flow so far and 2^K the bucket width of the
-class. A failing run prints the largest excess, the pair and the interval. A
+class. The test prints the largest excess, the pair and the interval, and a
+run that breaks the bound ends with the miss `fairness bound broken`. A
 descriptor that waits for admission or in the transmit queue still counts at
 the ports, so a backlog also ends when the model holds no packet of the flow,
 and restarts at its next removal. `zone_hold` starts a period in the slot
@@ -226,7 +266,8 @@ at the third load and closes at the 4,000th high-priority pushout, and
 
 With a mix m below 1 the ratio cannot exceed 2 / (1 - m) at two-to-one
 overload, so a point at or above that bound is reported as `unreachable` and
-its ratio does not fail the run. Each run prints one `LOSS` line.
+its ratio does not fail the run. Each run prints one `LOSS` line, and a
+point outside a limit of the first three rows ends with one miss for each.
 
 ## Unit tests
 
