@@ -59,8 +59,7 @@ failed until you remove its line, and the summary line says how many did so.
 
 A check that measures a figure against a target does not stop the run. These
 are the loss ratio, class spread and flow share of `loss_ratio`, the fairness
-bound of `fairness` and `fairness_bucket_order`, and in `zone_hold` what
-differs from a hold of the class. A miss is printed on a `MISS` line, the test
+bound of every test that runs the fairness check. A miss is printed on a `MISS` line, the test
 goes on through the drain, handle conservation and every later check, and the
 run then fails with one verdict that gives the failure, if any, and then each
 kind of miss, counted when it recurs (`miss: fairness bound broken (8 times)`).
