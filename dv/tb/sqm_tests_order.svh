@@ -395,7 +395,7 @@ task automatic test_pending_pass_over();  /*verilator no_inline_task*/
   fair_on = 0;
   fair_report("H, Y and Z");
   if (u_scoreboard.model.stat_raise == 0) tb_fail("no stamp was raised to V");
-  if (fair_violations != 0) tb_fail($sformatf("fairness bound broken at %s", fair_first_text));
+  if (fair_violations != 0) tb_miss("fairness bound broken", fair_first_text);
   finish_test();
 endtask
 
@@ -485,7 +485,7 @@ task automatic test_fairness_arrival();  /*verilator no_inline_task*/
   fair_on = 0;
   fair_report("64 flows from their first arrival");
   tb_note($sformatf("%0d stamps raised to V", u_scoreboard.model.stat_raise));
-  if (fair_violations != 0) tb_fail($sformatf("fairness bound broken at %s", fair_first_text));
+  if (fair_violations != 0) tb_miss("fairness bound broken", fair_first_text);
   finish_test();
 endtask
 
