@@ -185,14 +185,43 @@ slot k + 1, because the flow counts toward it.
 
 ``sqm_virtual_time`` therefore registers two stamps at the end of phase A of
 slot k + 1. The first is raised to the pushout of slot k when it lies behind
-it, and the second to the head of slot k + 1, which ``sqm_departure`` selects
-by the class of the flow from the registered heads. Each compare is a 48-bit
-subtract of its own, made for both sums, and the base choice selects the
-result. A raised stamp takes the position that the entry of the removed head
-already carries, so no bucket is formed from it. ``sqm_departure`` also
-registers at the end of that phase A whether the decision removes from the
-class of the flow, and in phase B of slot k + 1 ``sqm_departure_apply``
+it, and the second to the head of slot k + 1, which it selects by the class
+of the flow from the registered heads of every class. Each compare is a
+48-bit subtract of its own, made for both sums, and the base choice selects
+the result. A raised stamp takes the position that the entry of the removed
+head already carries, so no bucket is formed from it.
+``sqm_departure_apply`` registers at the end of the same phase A whether the
+decision removes from the class of the flow, and in phase B of slot k + 1 it
 selects the second stamp with that register and the first otherwise.
+
+These paths cross units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - From
+     - Logic
+     - To
+   * - phase A
+     - window head (``sqm_head_window``)
+     - class select, 48-bit compare, select by the base choice, 2:1 select
+       (``sqm_virtual_time``)
+     - both stamps
+   * - phase A
+     - decision (``sqm_departure_heads``)
+     - 3-bit compare with the class of the flow (``sqm_departure_apply``)
+     - register of the removal from the class
+   * - phase B
+     - that register and both stamps
+     - 2:1 select (``sqm_departure_apply``), then the frontier compares of
+       the inserts (``sqm_walker``, ``sqm_head_window_plan``)
+     - head windows, walker state
+   * - phase B
+     - that register and both stamps
+     - 2:1 select (``sqm_departure_apply``), 2:1 select and 48-bit add
+       (``sqm_departure_fetch``)
+     - finish time of an admission to the flow
 
 The selected stamp is the first insert of slot k + 1. In the tables it goes
 behind every flow written before it and ahead of the restamp of slot k + 1.
@@ -661,11 +690,43 @@ build. Every table sits in ``sqm_queue_mem``.
 Each bucket holds two lists of flows, one per half, and every bucket table
 has a word per list (131,072 words at the default size). The timing queue
 link chains the flows of one list. The end of a list is found by comparing a
-flow with the list's last flow, so links are never cleared. A removal never
-writes bucket first, because the walker reads bucket first only when it
-enters a list by search, and every flow of a list that it has entered before
-is held or already removed. Every operation touches exactly one list, so the
-halves add no reads or writes to the port budget below.
+flow with the list's last flow, so links are never cleared. Every operation
+touches exactly one list, so the halves add no reads or writes to the port
+budget below.
+
+A removal never writes bucket first, so bucket first of a list names a flow
+that has left it once the list's first flow is removed. The walker reads
+bucket first only when it enters a list by search, and it never enters such
+a list that way:
+
+* Every insert of a class lands at or after the position of the class's last
+  removal since its last restart, in zone order. A restamp lies one step
+  after the removed finish time. A new stamp lies at or after V when it is
+  inserted, because it is raised to V if a removal has passed it (see Stamps
+  of new flows), and V is the finish time of the last removal.
+* An insert into the list of the last removal is appended at its tail. Only
+  a stamp goes before a late restamp of the same list, and both stay in it.
+* That list therefore stays the first list of its class until it empties. The
+  window holds the first flows of the class, so an overflow drops only
+  entries behind that list's held entries, and the walker resumes behind
+  them.
+* A search starts behind the last entry that is held, listed or found, and it
+  never wraps back to the start of the current zone, so it cannot return a
+  list ahead of that entry.
+
+A zone flip does not change this, because the removal that flips the zone
+takes the first flow of the class, so no flow is left in the zone that it
+leaves. A restart empties every list of the class, and the next insert into
+each list writes its bucket first again. ``sqm_head_window_plan`` asserts
+that every insert lies at or after the last removal (``a_insert_after_removal``)
+and that no search enters the list of the last removal while that list holds
+flows (``a_search_entry``).
+
+The first point needs every stamp to lie less than one zone ahead of V in
+calendar order. A stamp based on the previous finish ``Fp`` can lie up to one
+zone and one bucket width ahead of V, and when V lies in the last bucket of
+its zone, such a stamp maps to the first bucket of the current zone (see
+``doc/known_issues.rst``).
 
 .. list-table:: Reads and writes per slot
    :header-rows: 1
