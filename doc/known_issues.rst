@@ -28,33 +28,31 @@ Design
   only then, since products are formed at admission. The sum after a removal
   (the next finish time plus the product of the packet after it) and its
   bucket are formed in the removal's phase B as well.
-* A flow stamped into the current zone of its class while the only visible
-  flows of the class lie in the other zone is skipped as a head until it is
-  visible. The removal of a visible flow then flips the current zone, and the
-  waiting flow falls behind every stamp of the next zone, which breaks the
-  fairness bound (design review R30). A model that holds the class in that
-  case gave a different order in 19 of 68 ``min`` lines that were tried,
-  so the case arises in ordinary traffic. The fix needs the zone of a new
-  stamp one slot earlier than the RTL forms it. ``zone_hold`` of
-  ``make test`` builds the case in twelve rounds. In 8 of them the fairness
-  bound breaks and the new flow leaves after it becomes visible, and both of
-  its lines are listed with these misses in
-  ``dv/tests/cases/known_failures.txt``. Elsewhere the bound holds, and in
-  ``fairness`` no pair comes closer to it than 0.992 of the bound.
-* Each flow's share of its class's discards is within 5 % of its rate share
-  only on average. In ``make loss`` the worst flow of a point misses by 5.1 %
-  to 18.3 % at 34 of the 42 points and meets it at 8 (see Loss accuracy in
-  the README). What remains after the change of the EDD key is the spread of
-  which removals of a flow are pushouts. A flow whose removals are pushed out
-  with probability q has a relative spread of about sqrt((1 - q) / d) after d
-  discards, 6.7 % at d = 200 and q = 0.1, and the worst of the 6 to 12 flows
-  of a point lies near twice that, so flows with a few hundred discards miss
-  5 %. The requirement asks for 5 % from 200 discards, which needs the
-  pushouts of a class spread over its flows in a fixed pattern rather than
-  by chance. ``min loss_ratio 1`` and ``flows_max loss_ratio 3`` of the
-  regression miss by 6.4 % (372 discards) and 5.4 % (225 discards), and
-  every failing grid point is listed in
-  ``dv/tests/cases/known_failures.txt``.
+* A flow that becomes backlogged in slot k is a head only from slot k + 2, so
+  the removals of slots k (a pushout in step 3) and k + 1 can pass over it.
+  Its stamp is then raised to V, so neither V nor the current zone moves past
+  it, but the flow that was served got two packets while the new flow waited.
+  When that flow is slow enough that one of its packets nearly fills the
+  fairness bound, the two packets exceed it. ``zone_hold`` builds this in its
+  round with a threshold discard in the admitting slot and misses the bound by
+  a factor of 2.0 on both builds (``min zone_hold 5``, ``default zone_hold 1``,
+  listed in ``dv/tests/cases/known_failures.txt``). Its other eleven rounds,
+  ``pending_pass_over``, ``fairness_arrival`` and ``fairness`` meet the bound.
+  Keeping the bound here would need the class kept from a pushout in the slot
+  that admits a new flow into it, which the phase-A decision does not know in
+  time.
+* Each flow's share of its class's discards misses its rate share. The EDD key
+  is the due time of the class head packet, as the requirements ask. A flow
+  with a short queue has a young head, so its class loses the EDD choice
+  while that flow is its head, and the pushouts of the class fall on it
+  (design review R31). ``min loss_ratio 1`` of the regression misses by
+  279.4 % (678 discards), which is far beyond the chance spread of about
+  sqrt((1 - q) / d) for a flow whose removals are pushed out with
+  probability q after d discards. ``flows_max loss_ratio 3`` and every grid
+  point of ``make loss`` are listed in ``dv/tests/cases/known_failures.txt``
+  with the verdicts measured on the earlier key of the oldest buffered
+  admission, and ``make loss`` has not been run on the head-packet key, so
+  the grid figures in the README are those of the earlier key.
 * With 4 delay classes the loss rates of the classes of one loss priority
   spread by 16.1 % (target 8) and 13.8 % (target 128) at mix 0.3, where the
   ratio target is unreachable. The measurement window then closes within

@@ -83,16 +83,23 @@ The block passes `make lint`, `make elab`, `make test`, `make formal`,
 `make coverage` and `make mutants` in CI, and every figure under Measured
 results names the make target that measured it.
 
-No data corruption or hang is known. Every run of the regression compares
-each transmit and discard in order with the reference model and checks
-handle conservation and per-flow order. Its only failures are
-`zone_hold`, which misses the fairness bound and the other results of a hold
-of the class (design review R30), and the flow share of discards in two
-`loss_ratio` points. Such a miss changes which packet leaves or is pushed
-out first, and it loses or duplicates no packet. A missed target lets every
-later check of its run go on, and a listed run counts as a known failure
-only when it ends with the verdict that `dv/tests/cases/known_failures.txt`
-gives for it (see `dv/README.md`).
+No test shows data corruption or a hang. One case is known by reasoning
+alone: a stamp taken from a flow's previous finish can map ahead of the last
+removal of its class when the virtual time lies in the last bucket of its
+zone, and the walker can then enter a list through a stale bucket first,
+which would send one flow twice and lose others (see `doc/known_issues.rst`).
+No test builds it, and the assertion `a_insert_after_removal` reports it.
+
+Every run of the regression compares each transmit and discard in order with
+the reference model and checks handle conservation and per-flow order. Its
+only failures are the fairness bound in one round of `zone_hold`, where a
+slow flow is served twice while a new flow is not yet visible, and the flow
+share of discards in two `loss_ratio` points, which the head-packet EDD key
+steers onto flows whose heads are young. Such a miss changes which packet
+leaves or is pushed out first, and it loses or duplicates no packet. A missed
+target lets every later check of its run go on, and a listed run counts as a
+known failure only when it ends with the verdict that
+`dv/tests/cases/known_failures.txt` gives for it (see `dv/README.md`).
 
 ## Using the repository
 
