@@ -394,12 +394,12 @@ make target and says so.
        ratio stopped at 42.3 and 91.2 because the low classes drained and the
        discards fell back to high priority.
      - high
-     - The key of a class is the oldest due time in a queue of its due times
-       in admission order. Every removal retires the oldest entry, whichever
-       packet leaves, so the key no longer depends on which flow is the head.
-     - The reference model's case ``class_due_order`` (hand-computed order),
-       ``bound_change``, the ``loss_ratio`` lines of the regression at 2 and 4
-       delay classes, and ``make loss``, which runs outside CI.
+     - Open. The key was for a time the oldest due time of the class's
+       buffered admissions, which broke the EDD order of the heads (R32). The
+       key is the due time of the head packet again, as the requirements ask,
+       and the flow-share miss is listed in the known issues.
+     - The ``loss_ratio`` lines of the regression at 2 and 4 delay classes,
+       listed as known failures, and ``make loss``, which runs outside CI.
    * - R32
      - With the class key, the head of one class can leave after the head of
        another class that is due earlier. Flows g (due 30,100) and f (due
