@@ -9,7 +9,8 @@ worked through the plan. R22 to R28 and R30 concern the calendar section of
 the microarchitecture and the table ports, R32 to R36 the class due queue of
 the specification, and R37 to R39 the weight rule of the specification and
 its section of the microarchitecture. R29, R31 and R45 to R47 were found by
-tests. The class due queue of R32 to R36 was removed when the key returned to
+tests. R40 to R44 were worked through the section on paths between units,
+the EDD key field and the zone flip rule. The class due queue of R32 to R36 was removed when the key returned to
 the head packet, and those rows keep the case that they were written for.
 
 A test named in the last column runs in CI, in ``make test`` (the unit tests,
@@ -479,6 +480,52 @@ make target and says so.
        fetches a flow that waits behind 8, 12 or 16 flows of its class to
        after the flow's first restamp, and 40 writes under random traffic at
        105 % load).
+   * - R40
+     - With set and clear requests registered and each summary kept as a
+       registered OR of the word below, the summaries lagged the leaf. A
+       clear of the only bucket of a word and a set past the frontier in the
+       next cycle left the group bit low for a cycle, and a search then
+       returned a bucket about a zone late.
+     - high
+     - Every summary level is updated at the same edge as the leaf from the
+       registered request, the search merges the requests in flight at every
+       level that it reads, and a search in flight counts toward the frontier.
+     - ``a_group_summary`` and ``a_block_summary`` of
+       ``sqm_calendar_plane`` in every run, the calendar unit test and the
+       calendar proof (``make formal-calendar``).
+   * - R41
+     - Holding the zone flip lets a restamp of the other zone alias into the
+       current zone, and placing a late stamp at the search position leaves
+       its finish time behind V.
+     - high
+     - A new flow's stamp is raised to V when it becomes visible behind it
+       and is placed by the raised value (R46).
+     - ``zone_hold``, ``pending_pass_over`` and the departure unit case
+       ``raise``.
+   * - R42
+     - An admission to a flow whose new-flow insert was in flight could not
+       reach that insert, so a flow that an idle class took in consecutive
+       slots missed removal slots or lost its packet.
+     - high
+     - The admission is merged into the insert in flight, which carries the
+       flow's next packets like a window entry.
+     - ``lone_flow_rate`` (one flow from an empty class, an enqueue every two
+       cycles, the MAC always ready, one removal per slot against the model).
+   * - R43
+     - A registered ready of 1 could complete an enqueue or APB transfer at
+       the edge that resets the logic behind it.
+     - medium
+     - One gate with ``i_rst_n`` on each handshake output, and payload from
+       registers.
+     - ``reset`` and ``reset_first_cycle`` (resets with a descriptor held
+       valid and accesses in the first cycle after reset).
+   * - R44
+     - The key of the class due queue was defined in two ways that gave
+       different keys when SCFQ served a later admission first.
+     - medium
+     - The class due queue is gone, and the key is the due time of the head
+       packet (R32).
+     - ``edd_head_key`` and ``class_due_order`` of the model's own test.
    * - R45
      - Bucket first was written only by an insert into an empty list, on the
        argument that the walker enters a list by search only once. A flow
