@@ -45,14 +45,17 @@ Design
   is the due time of the class head packet, as the requirements ask. A flow
   with a short queue has a young head, so its class loses the EDD choice
   while that flow is its head, and the pushouts of the class fall on it
-  (design review R31). ``min loss_ratio 1`` of the regression misses by
-  279.4 % (678 discards), which is far beyond the chance spread of about
+  (design review R31). The four ``loss_ratio`` lines of the regression that
+  check the share miss it by 195 % to 409 % (``min loss_ratio 1`` 279.4 %
+  with 678 discards, ``min loss_ratio 117`` 408.5 % with 950,
+  ``flows_max loss_ratio 3`` 195.1 % with 1,021, ``flows_max loss_ratio
+  110`` 313.1 % with 932), far beyond the chance spread of about
   sqrt((1 - q) / d) for a flow whose removals are pushed out with
-  probability q after d discards. ``flows_max loss_ratio 3`` and every grid
-  point of ``make loss`` are listed in ``dv/tests/cases/known_failures.txt``
-  with the verdicts measured on the earlier key of the oldest buffered
-  admission, and ``make loss`` has not been run on the head-packet key, so
-  the grid figures in the README are those of the earlier key.
+  probability q after d discards. They are listed in
+  ``dv/tests/cases/known_failures.txt``. ``make loss`` has not been run on
+  the head-packet key, so its grid lines are listed with the verdicts of the
+  earlier key of the oldest buffered admission, and the grid figures in the
+  README are those of that key.
 * With 4 delay classes the loss rates of the classes of one loss priority
   spread by 16.1 % (target 8) and 13.8 % (target 128) at mix 0.3, where the
   ratio target is unreachable. The measurement window then closes within

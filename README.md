@@ -94,7 +94,7 @@ Every run of the regression compares each transmit and discard in order with
 the reference model and checks handle conservation and per-flow order. Its
 only failures are the fairness bound in one round of `zone_hold`, where a
 slow flow is served twice while a new flow is not yet visible, and the flow
-share of discards in two `loss_ratio` points, which the head-packet EDD key
+share of discards in four `loss_ratio` points, which the head-packet EDD key
 steers onto flows whose heads are young. Such a miss changes which packet
 leaves or is pushed out first, and it loses or duplicates no packet. A missed
 target lets every later check of its run go on, and a listed run counts as a
