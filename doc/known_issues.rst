@@ -8,18 +8,18 @@ Design
 ------
 
 * Timing is not closed. ``make synth`` of the default build finishes, but
-  the block misses 2,604 ps at the slow corner by 1,566.5 ps, and the
-  minimum build by 1,021.6 ps (see Timing in the README and
+  the block misses 2,604 ps at the slow corner by 1,598.6 ps, and the
+  minimum build by 1,021.6 ps on older RTL (see Timing in the README and
   ``syn/README.md``). The failing paths fall into these groups:
 
   * From ``o_init_done`` of ``sqm_queue_mem`` through ``sqm_departure_fetch``,
     a head window, ``sqm_departure_apply`` and ``sqm_walker`` in one cycle,
-    into the entries of another head window (-1,566.5 ps), the EDD keys
-    (-1,345.6 ps), the calendar planes (-1,050.8 ps, nearly every calendar
-    endpoint), the walker (-268.0 ps) and one register of the queue memory
-    (-127.1 ps).
+    into the entries of another head window (-1,598.6 ps), the EDD keys
+    (-1,554.2 ps), the calendar planes (-1,065.1 ps, nearly every calendar
+    endpoint), the walker (-245.7 ps) and one register of the queue memory
+    (-127.6 ps).
   * From ``i_rst_n``, which ``sqm_regs`` uses in ``o_prdata``, ``o_pready``
-    and ``o_pslverr`` without a register (-345.3 ps).
+    and ``o_pslverr`` without a register (-353.0 ps).
 
   Two parts of the slot loop are also known to exceed one compare level per
   cycle. When a pushed-out head has no next packet and its flow gets an
@@ -153,9 +153,23 @@ Verification
   and the elaboration of the default build, and none of it was moved out of
   CI.
 
+* ``make coverage`` lists two shortfalls of ``sqm_head_window_insert`` as
+  known (``dv/coverage/known_shortfalls.txt``): the arm that places a new
+  stamp before a late restamp that the walker lists (``cp_stamp_before_late_lister``)
+  and the arm that places an insert ahead of the first queued found bucket
+  when the walker lists nothing. The regression no longer reaches either
+  since stamps are raised to V, and no directed test aims at them, so the
+  file has 88.9 % of its lines covered.
+* ``make loss``, ``make long``, ``make walker-seeds``, ``make gate`` and
+  ``make synth BUILD=min`` have not been run on the RTL with raised stamps and
+  the head-packet key.
+
 Sign-off
 --------
 
+* ``make pnr`` has not been run on the RTL with raised stamps and the
+  head-packet key, which changed ``sqm_edd`` and ``sqm_head_window``. The
+  layouts below are of the older RTL that ``pnr/README.md`` names.
 * ``make pnr`` passes for ``sqm_pushout`` and ``sqm_edd`` only.
   ``sqm_admission`` misses setup by 61.5 ps at the WC corner after global
   routing, with +11.8 ps of hold slack, and detailed routing did not finish
