@@ -53,8 +53,13 @@ the worst path into each output port to the unit where it starts.
 ## Results
 
 `make synth` and `make synth BUILD=min` on the RTL of `f159258`, WC corner,
-2,604 ps, with other jobs on the machine. The later RTL of this repository
-differs from it only in the removal of an uninstantiated RAM wrapper.
+2,604 ps, with other jobs on the machine. The RTL of this repository raises
+the stamps of new flows and keys EDD on the head packet. `make synth` on it
+gives 1,816,461 cells and 15 RAM black boxes, -1,598.6 ps of worst setup
+slack on 163,751 of 176,732 endpoints and +49.4 ps of hold slack, with the
+same groups of failing paths (head windows -1,598.6 ps, `sqm_edd`
+-1,554.2 ps, calendar -1,065.1 ps, walker -245.7 ps, queue memory
+-127.6 ps, outputs -353.0 ps). The tables below are those of `f159258`.
 
 | Figure | Default build | Minimum build (`make synth BUILD=min`) |
 |---|---|---|
