@@ -144,14 +144,10 @@ Verification
 * The departure unit testbench plays the admission unit, so it never sends
   an invalid descriptor, a threshold pushout or a candidate that waits for
   room.
-* CI misses its aim of half an hour. ``.ci/run`` of this release took
-  35 minutes on eight cores. On two cores it needs at least 124 minutes,
-  from its 248 minutes of CPU time, so it does not
-  finish within the 120 minutes that CI allows. No two-core run has
-  finished (see the README). Most of the work is in the coverage builds and
-  runs of the regression, the top-level mutants, the unit builds, the proofs
-  and the elaboration of the default build, and none of it was moved out of
-  CI.
+* No run of ``.ci/run`` limited to two cores has finished. The run of this
+  release took 21 minutes on eight cores and 145 minutes of CPU time, so two
+  cores need at least 73 minutes. Whether such a run stays within the 120
+  minutes that CI allows has not been measured.
 
 * ``make coverage`` lists two shortfalls of ``sqm_head_window_insert`` as
   known (``dv/coverage/known_shortfalls.txt``): the arm that places a new

@@ -154,13 +154,10 @@ On this release `.ci/run` passed every target on a clean clone with an
 empty `HOME` in 21 minutes (1,238 s) on eight cores, with 137 minutes of
 user and 8 of system CPU time (measured with `/usr/bin/time`).
 
-No run limited to two cores has finished. One on the RTL before this
-release (`taskset -c 0,1`) was stopped after 85 minutes, with `make lint`,
-`make elab` and `make mutants` passed, `make formal` in its last proof and
-the regression still in its coverage builds. At 248 minutes of CPU time,
-two cores need at least 124 minutes even when both stay busy throughout,
-so a two-core run does not finish within the 120 minutes that CI allows
-(see `doc/known_issues.rst`).
+No run limited to two cores has finished. One on older RTL
+(`taskset -c 0,1`) was stopped after 85 minutes. The run of this release
+used 145 minutes of CPU time, so two cores need at least 73 minutes, and
+no two-core run of it was made (see `doc/known_issues.rst`).
 
 ## Measured results
 
