@@ -240,6 +240,7 @@ module sqm_departure
   // Phase B effects
   logic          victim_valid;
   logic          removed;
+  logic          [NUM_CLASSES-1:0] hold_next;
   logic          reuse;
   desc_id_t      alloc_desc;
   logic          append_done;
@@ -291,6 +292,7 @@ module sqm_departure
       .i_tx_credit           (tx_credit),
       .i_discard_due         (i_discard_due),
       .i_victim_class        (i_victim_class),
+      .i_hold_next           (hold_next),
       .o_head_visible        (o_head_visible),
       .o_head_cells          (o_head_cells),
       .o_depart              (depart),
@@ -456,6 +458,7 @@ module sqm_departure
       .i_chain_position      (chain_position),
       .o_victim_valid        (victim_valid),
       .o_removed             (removed),
+      .o_hold_next           (hold_next),
       .o_reuse               (reuse),
       .o_vt_step1_valid      (o_vt_step1_valid),
       .o_vt_step1_class      (o_vt_step1_class),

@@ -43,6 +43,7 @@ module sqm_departure_apply
     input  position_t     i_chain_position[NUM_CLASSES],
     output logic          o_victim_valid,
     output logic          o_removed,
+    output logic          [NUM_CLASSES-1:0] o_hold_next,
     output logic          o_reuse,
 
     // Virtual time
@@ -233,6 +234,16 @@ module sqm_departure_apply
       removal_count = removal_count + 1'b1;
     end
     class_empty = (removal_count == class_count_t'(1)) && !continues;
+  end
+
+  // Keep the class of a pushout without a head in the next slot when this slot made one of its
+  // flows backlogged. The new flow is then passed over by one removal at most before it is
+  // visible, as if it had arrived during that removal.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      o_hold_next[c] = removed && i_pushout && new_flow && (i_cand.class_id == i_removal_class) &&
+          (i_removal_class == class_id_t'(c));
+    end
   end
 
   // Report the removal to the virtual time

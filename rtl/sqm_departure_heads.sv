@@ -27,6 +27,7 @@ module sqm_departure_heads
     input  logic                            i_tx_credit,
     input  logic                            i_discard_due,
     input  class_id_t                       i_victim_class,
+    input  logic          [NUM_CLASSES-1:0] i_hold_next,
     output logic          [NUM_CLASSES-1:0] o_head_visible,
     output cells_t                          o_head_cells          [NUM_CLASSES],
     output logic                            o_depart,
@@ -257,6 +258,7 @@ module sqm_departure_heads
       .i_rst_n          (i_rst_n),
       .i_load           (i_phase_b),
       .i_head_valid_next(head_valid_next),
+      .i_hold           (i_hold_next),
       .i_head_source    (head_source),
       .i_head_due       (head_due),
       .i_second_due     (second_due),
@@ -442,10 +444,21 @@ module sqm_departure_heads
 
 `ifndef SYNTHESIS
 
-  // Check the registered keys stand for the heads of the decision
+  // Check the registered keys stand for the heads of the decision, less a held class
+  logic [NUM_CLASSES-1:0] hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= '0;
+    end else if (i_phase_b) begin
+      hold_r <= i_hold_next;
+    end
+  end
+
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_key_check
     property p_key_head;
-      @(posedge i_clk) disable iff (!i_rst_n) i_phase_a |-> (key_valid[c] == o_head_valid[c]);
+      @(posedge i_clk) disable iff (!i_rst_n)
+      i_phase_a |-> (key_valid[c] == (o_head_valid[c] && !hold_r[c]));
     endproperty
     a_key_head :
     assert property (p_key_head);

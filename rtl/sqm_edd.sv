@@ -12,6 +12,7 @@ module sqm_edd
     // the entry behind it, or one of the two inserts of the cycle
     input logic       i_load,
     input logic       i_head_valid_next[NUM_CLASSES],
+    input logic [NUM_CLASSES-1:0] i_hold,
     input logic [3:0] i_head_source    [NUM_CLASSES],
     input due_t       i_head_due       [NUM_CLASSES],
     input due_t       i_second_due     [NUM_CLASSES],
@@ -25,6 +26,8 @@ module sqm_edd
 );
 
   logic                   valid_r   [NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] hold_r;
+  logic                   standing  [NUM_CLASSES];
   key_t                   key_r     [NUM_CLASSES];
   key_t                   key_next  [NUM_CLASSES];
   logic [NUM_CLASSES-1:0] beats     [NUM_CLASSES];
@@ -48,8 +51,17 @@ module sqm_edd
       for (int c = 0; c < NUM_CLASSES; c++) begin
         valid_r[c] <= 1'b0;
       end
+      hold_r <= '0;
     end else if (i_load) begin
       valid_r <= i_head_valid_next;
+      hold_r  <= i_hold;
+    end
+  end
+
+  // Take a held class out of the decision
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      standing[c] = valid_r[c] && !hold_r[c];
     end
   end
 
@@ -90,12 +102,12 @@ module sqm_edd
       for (int j = i + 1; j < NUM_CLASSES; j++) begin
         logic lower_first;
         lower_first = (key_r[i] <= key_r[j]);
-        beats[i][j] = !valid_r[j] || lower_first;
-        beats[j][i] = !valid_r[i] || !lower_first;
+        beats[i][j] = !standing[j] || lower_first;
+        beats[j][i] = !standing[i] || !lower_first;
       end
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      win[c] = valid_r[c] && (&beats[c]);
+      win[c] = standing[c] && (&beats[c]);
     end
   end
 
@@ -112,13 +124,13 @@ module sqm_edd
   always_comb begin
     any_valid = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      any_valid = any_valid || valid_r[c];
+      any_valid = any_valid || standing[c];
     end
   end
 
   assign o_onehot     = win;
   assign o_valid      = (win != '0);
-  assign o_head_valid = valid_r;
+  assign o_head_valid = standing;
 
 `ifndef SYNTHESIS
 

@@ -252,6 +252,11 @@ package sqm_model_pkg;
     // Raised stamps, and those placed ahead of a flow already in their list
     int unsigned stat_raise;
     int unsigned stat_raise_ahead;
+
+    // Slot in which each class has no head after a pushout that passed a new flow, and how often
+    longint held_slot[MAX_CLASSES];
+    int unsigned stat_hold;
+    int admitted_new_class;
     int restart_class;
     int pushout_restart_class;
     longint pushout_restart_slot;
@@ -322,7 +327,7 @@ package sqm_model_pkg;
         pushed_out[c] = 0;
         discard_disabled[c] = 0;
         discard_length[c] = 0;
-        hold_slot[c] = -1;
+        held_slot[c] = -1;
       end
       for (int f = 0; f < num_flows; f++) begin
         cfg_enable[f] = 0;
@@ -348,7 +353,7 @@ package sqm_model_pkg;
       bucket_last.delete();
       append_count = 0;
       stamp_checks.delete();
-      stat_zone_hold = 0;
+      stat_hold = 0;
       free_desc.delete();
       for (int d = 0; d < num_cells; d++) free_desc.push_back(d);
       occupancy = 0;
@@ -382,6 +387,7 @@ package sqm_model_pkg;
       stat_pushout_hidden = 0;
       stat_depart_hidden = 0;
       stat_raise = 0;
+      admitted_new_class = -1;
       stat_raise_ahead = 0;
       restart_class = -1;
       pushout_restart_class = -1;
@@ -603,21 +609,15 @@ package sqm_model_pkg;
       return longint'(slot) >= visible_slot[flow];
     endfunction
 
-    // Slot in which each class last met the case of design review R30, and how often
-    longint hold_slot[MAX_CLASSES];
-    int unsigned stat_zone_hold;
-
     // First visible flow of a class in zone order, with its bucket and the flow ahead of it
     function int find_head(int unsigned class_id, output int key, output int ahead);
       int base;
       int flow;
       bit seen;
-      bit current_busy;
-      key   = -1;
+        key   = -1;
       ahead = -1;
       if (class_packets[class_id] == 0) return -1;
       seen = 0;
-      current_busy = 0;
       for (int pass = 0; pass < 2; pass++) begin
         base = int'(class_id * 4 * buckets + ((zone_cur[class_id] ^ pass[0]) ? 2 * buckets : 0));
         key  = first_key_from(base);
@@ -626,20 +626,12 @@ package sqm_model_pkg;
           ahead = -1;
           flow  = bucket_first[key];
           while (flow >= 0) begin
-            if (flow_visible(flow)) begin
-              // Note a head in the other zone while the current zone holds only hidden flows
-              if (current_busy) begin
-                if (hold_slot[class_id] != longint'(slot)) stat_zone_hold++;
-                hold_slot[class_id] = slot;
-              end
-              return flow;
-            end
+            if (flow_visible(flow)) return flow;
             ahead = flow;
             flow  = (bucket_last[key] == flow) ? -1 : bucket_link[flow];
           end
           key = first_key_from(key + 1);
         end
-        current_busy = seen;
       end
       if (!seen)
         error_text = $sformatf(
@@ -655,6 +647,7 @@ package sqm_model_pkg;
     function int head_flow(int unsigned class_id);
       int key;
       int ahead;
+      if (held_slot[class_id] == longint'(slot)) return -1;
       return find_head(class_id, key, ahead);
     endfunction
 
@@ -764,6 +757,7 @@ package sqm_model_pkg;
       end
 
       // Stamp a newly backlogged flow
+      admitted_new_class = int'(class_id);
       flow_head[flow] = desc;
       flow_tail[flow] = desc;
       flow_count[flow] = 1;
@@ -912,6 +906,7 @@ package sqm_model_pkg;
       // Step 2: admission or invalid discard
       admitted_now = 0;
       empty_admit  = 0;
+      admitted_new_class = -1;
       if (input_queue.size() != 0 && longint'(input_queue[0].cycle) + ENQ_LATENCY <= start) begin
         cand = input_queue[0];
         if (cand.reason != REASON_NONE) begin
@@ -977,6 +972,13 @@ package sqm_model_pkg;
           victim = victim_class(loss_priority);
           restart_class = -1;
           entry = remove_head(victim);
+
+          // Keep the class without a head in the next slot when this slot made one of its flows
+          // backlogged, so that the new flow is passed over by one removal at most
+          if (admitted_new_class == int'(victim)) begin
+            held_slot[victim] = longint'(slot) + 1;
+            stat_hold++;
+          end
           if (restart_class == int'(victim)) begin
             stat_pushout_restart++;
             pushout_restart_class = int'(victim);

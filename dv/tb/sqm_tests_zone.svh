@@ -10,14 +10,6 @@ localparam int unsigned ZONE_EARLY = 6;
 localparam int unsigned ZONE_BUSY = 7;
 localparam int unsigned ZONE_VICTIM = 8;
 
-// Model events of class 0 seen by the slot monitor
-bit zone_watch = 0;
-int zone_flow_y = -1;
-longint zone_last_removal = -1;
-longint zone_last_hold = -1;
-longint zone_y_slots[$];
-longint zone_hold_slots[$];
-
 function automatic string zone_variant_name(int unsigned variant);
   case (variant)
     ZONE_DEPART_SAME: return "departure, S admitted in the slot of A";
@@ -76,27 +68,6 @@ task automatic send_for_slot(longint slot, int unsigned flow, int unsigned lengt
   wait_until_cycle(slot_start(slot) - ENQ_LATENCY - 1, "enqueue");
   u_fabric.send(flow, length, pool.next_free());
 endtask
-
-// Record the slots of removals of Y and of holds of class 0
-always @(negedge clk) begin
-  if (rst_n && zone_watch) begin
-    if (u_scoreboard.model.removed_slot[zone_flow_y] != zone_last_removal) begin
-      zone_last_removal = u_scoreboard.model.removed_slot[zone_flow_y];
-      zone_y_slots.push_back(zone_last_removal);
-    end
-    if (u_scoreboard.model.hold_slot[0] != zone_last_hold) begin
-      zone_last_hold = u_scoreboard.model.hold_slot[0];
-      zone_hold_slots.push_back(zone_last_hold);
-    end
-  end
-end
-
-function automatic string slot_list(longint slots[$]);
-  string text;
-  text = "";
-  foreach (slots[i]) text = {text, $sformatf(" %0d", slots[i])};
-  return (text == "") ? " none" : text;
-endfunction
 
 // A flow S is stamped into zone 0 just after A, the last visible flow there,
 // leaves, while the only other flow Y waits in zone 1. Each round places A's
@@ -189,10 +160,6 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
   fair_watch(flow_a, weight_a);
   fair_watch(flow_s, 256);
   fair_on = 1;
-  zone_flow_y = int'(flow_y);
-  zone_last_removal = u_scoreboard.model.removed_slot[flow_y];
-  zone_last_hold = u_scoreboard.model.hold_slot[0];
-  zone_watch = 1;
 
   foreach (variants[round]) begin
     variant = variants[round];
@@ -267,8 +234,6 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
       default: ;
     endcase
     wait_cycles(20);
-    zone_y_slots.delete();
-    zone_hold_slots.delete();
 
     // Place A's departure, S's admission and the credits around them
     slot_a = slot_now() + 12;
@@ -353,12 +318,16 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
             ));
   end
 
-  zone_watch = 0;
   fair_on = 0;
   fair_report("Y, A and S");
   if (u_scoreboard.model.stat_raise == 0) tb_fail("no stamp was raised to V");
+  if (u_scoreboard.model.stat_hold == 0) tb_fail("no class was held after a pushout");
   tb_note($sformatf(
-          "%0d rounds, %0d stamps raised to V", $size(variants), u_scoreboard.model.stat_raise));
+          "%0d rounds, %0d stamps raised to V, %0d slots with a held class",
+          $size(variants),
+          u_scoreboard.model.stat_raise,
+          u_scoreboard.model.stat_hold
+          ));
   finish_test();
 endtask
 

@@ -46,6 +46,7 @@ package departure_model_pkg;
     int unsigned     shift                  [];
     int unsigned     class_packets          [];
     longint          removal_slot           [];
+    longint          held_slot              [];
     int unsigned     backlog                [] [$];
 
     longint unsigned next_insertion;
@@ -69,6 +70,7 @@ package departure_model_pkg;
     int unsigned     raises_by_departure;
     int unsigned     raises_behind_flow;
     int unsigned     raises_ahead_of_flow;
+    int unsigned     holds;
 
     function new(int unsigned classes, int unsigned flows, int unsigned buckets_per_zone,
                  int unsigned depth);
@@ -90,6 +92,7 @@ package departure_model_pkg;
       shift         = new[classes];
       class_packets = new[classes];
       removal_slot  = new[classes];
+      held_slot     = new[classes];
       backlog       = new[classes];
       reset();
     endfunction
@@ -112,6 +115,7 @@ package departure_model_pkg;
         epoch[c]         = 0;
         class_packets[c] = 0;
         removal_slot[c]  = -1;
+        held_slot[c]     = -1;
         backlog[c].delete();
       end
       next_insertion = 0;
@@ -136,6 +140,7 @@ package departure_model_pkg;
       raises_by_departure    = 0;
       raises_behind_flow     = 0;
       raises_ahead_of_flow   = 0;
+      holds                  = 0;
     endfunction
 
     // Calendar position of a finish time
@@ -178,6 +183,7 @@ package departure_model_pkg;
       int              best_no_half = -1;
       longint unsigned best_rank;
       longint unsigned best_rank_no_half;
+      if (held_slot[class_id] == slot) return -1;
       foreach (backlog[class_id][i]) begin
         int unsigned flow = backlog[class_id][i];
         if (visible_slot[flow] > slot) continue;
@@ -221,6 +227,12 @@ package departure_model_pkg;
         end
       end
       return best;
+    endfunction
+
+    // Keep a class without a head in the next slot after a pushout that passed a new flow
+    function void hold_next(int unsigned class_id);
+      held_slot[class_id] = slot + 1;
+      holds++;
     endfunction
 
     // Remove the head packet of a class, by departure or pushout

@@ -754,6 +754,7 @@ module tb_departure
         report($sformatf("pushout of class %0d", push_victim_r), "no pushout", "pushout");
       end else begin
         removal = model.remove(push_victim_r);
+        if (new_head && cand.class_id == push_victim_r) model.hold_next(push_victim_r);
         expected_pushout.push_back(entry_of(removal));
         restamped = removal.restamped;
         case_pushouts++;
