@@ -8,7 +8,7 @@ or the reason for none, and the test or run that covers it. R1 to R21 were
 worked through the plan. R22 to R28 and R30 concern the calendar section of
 the microarchitecture and the table ports, R32 to R36 the class due queue of
 the specification, and R37 to R39 the weight rule of the specification and
-its section of the microarchitecture. R29, R31 and R45 to R47 were found by
+its section of the microarchitecture. R29, R31 and R45 to R48 were found by
 tests. R40 to R44 were worked through the section on paths between units,
 the EDD key field and the zone flip rule. The class due queue of R32 to R36 was removed when the key returned to
 the head packet, and those rows keep the case that they were written for.
@@ -381,9 +381,9 @@ make target and says so.
        weight 256, the new flow waited for 9 packets of the other, about nine
        times the fairness bound.
      - medium
-     - Fixed by R46. When the flow becomes visible, its stamp is raised to the
-       virtual time that the removal of the other zone's flow carried past it,
-       so it lies in the new zone and takes its place there.
+     - Fixed by R46 and R48. When the flow becomes visible, its stamp is
+       raised to the virtual time that the removal of the other zone's flow
+       carried past it, so it lies in the new zone and takes its place there.
      - ``zone_hold`` builds the case from the ports in twelve rounds and checks
        the fairness bound on every removal.
    * - R31
@@ -569,3 +569,19 @@ make target and says so.
      - The clear bit is set only by an accepted write.
      - ``refused_class_pv`` (a class change to classes 2 and 1, a disable,
        weight zero, a step above the zone and a strobe low, each refused).
+   * - R48
+     - With the stamps of R46 raised, a flow made backlogged in slot k could
+       still be passed over twice: by the pushout of step 3 in slot k, which
+       follows the admission, and by a removal in slot k + 1. A slow flow
+       whose one packet nearly fills the fairness bound then sent two packets
+       while the new flow waited, and ``zone_hold`` missed the bound by a
+       factor of 2.0 in its round with a threshold discard in the admitting
+       slot.
+     - medium
+     - The class of such a pushout has no head in slot k + 1. The new flow is
+       then passed over by one removal at most, as if it had arrived while
+       that packet was being sent. The hold is formed in phase B of slot k
+       and masks the registered head flag of ``sqm_edd``.
+     - ``zone_hold`` on both builds (12 rounds, 3 held slots, 0.999 and
+       0.995 of the bound), the assertion ``a_hold_kept`` in every top-level
+       run, the model's own test and the departure unit cases.

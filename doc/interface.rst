@@ -455,7 +455,8 @@ A flow that becomes backlogged in slot k is visible from slot
 ``k + VISIBLE_LATENCY`` on, and stays visible until it holds no packet. A flow
 that stays backlogged after a removal stays visible, so its restamped head
 takes part in the next slot. Only visible flows can be class heads. A class
-has a head when it has a visible flow. A flow that is not yet visible still
+has a head when it has a visible flow, except in the slot after a pushout
+that passed a new flow (see below). A flow that is not yet visible still
 counts as packets of its class, so the class does not restart under it
 (step 5 of a removal).
 
@@ -472,6 +473,14 @@ flow is placed in the list of the bucket and half of this finish time, raised
 or not, in the insertion order of step 2 of slot k. It is therefore behind
 every flow appended to that list before that step and ahead of every flow
 appended after it, and it is only skipped as a head until it is visible.
+
+Step 3 follows step 2, so a pushout can pass over a flow in the slot that
+makes it backlogged. When step 3 of slot k removes the head of class c and
+step 2 of slot k made a flow of class c backlogged, class c has no head in
+slot k + 1. It takes part in neither step 1 nor step 3 of that slot, and it
+counts as a class without a head in every check of that slot that asks for
+one. A new flow is therefore passed over by one removal at most before it is
+visible, as if it had arrived while that packet was being sent.
 
 Calendar order
 ~~~~~~~~~~~~~~
@@ -777,7 +786,9 @@ Requests that meet
        V takes the pushed-out finish time, and the waiting flow's stamp is
        raised to V if it then lies behind (see Visible flows).
    * - Pushout in slot k and departure in slot k + 1 on one class
-     - Two removals in order. The second takes the next head.
+     - Two removals in order. The second takes the next head. When step 2
+       of slot k made a flow of that class backlogged, the class has no head
+       in slot k + 1, and the second removal waits (see Visible flows).
    * - Departure from a class and admission into it in one slot
      - When the class held one packet, it has no head until the admitted
        packet's flow is visible.

@@ -28,19 +28,12 @@ Design
   only then, since products are formed at admission. The sum after a removal
   (the next finish time plus the product of the packet after it) and its
   bucket are formed in the removal's phase B as well.
-* A flow that becomes backlogged in slot k is a head only from slot k + 2, so
-  the removals of slots k (a pushout in step 3) and k + 1 can pass over it.
-  Its stamp is then raised to V, so neither V nor the current zone moves past
-  it, but the flow that was served got two packets while the new flow waited.
-  When that flow is slow enough that one of its packets nearly fills the
-  fairness bound, the two packets exceed it. ``zone_hold`` builds this in its
-  round with a threshold discard in the admitting slot and misses the bound by
-  a factor of 2.0 on both builds (``min zone_hold 5``, ``default zone_hold 1``,
-  listed in ``dv/tests/cases/known_failures.txt``). Its other eleven rounds,
-  ``pending_pass_over``, ``fairness_arrival`` and ``fairness`` meet the bound.
-  Keeping the bound here would need the class kept from a pushout in the slot
-  that admits a new flow into it, which the phase-A decision does not know in
-  time.
+* A class is held without a head for one slot after a pushout in the slot that
+  made one of its flows backlogged, whether or not the pushout passed the new
+  flow's stamp, because that stamp is formed only after the decision. When the
+  class is the only one with a head and a transmit credit is free, that slot
+  sends nothing. ``rate_pushout``, which pushes out while new flows arrive,
+  still measures one departure every 2.5804 cycles on both builds.
 * Each flow's share of its class's discards misses its rate share. The EDD key
   is the due time of the class head packet, as the requirements ask. A flow
   with a short queue has a young head, so its class loses the EDD choice

@@ -153,6 +153,14 @@ class with a visible head. An assertion in ``sqm_departure_heads`` checks in
 every phase A that each registered key is the clamped distance to the due
 time of the class's head.
 
+A class is taken out of the decision of slot k + 1 when the pushout of slot k
+removed its head and the admission of slot k made one of its flows
+backlogged. ``sqm_departure_apply`` forms this hold in phase B of slot k from
+the flow state that it reads for the admission, and ``sqm_edd`` registers it
+beside the flag of the visible head. The hold masks the flag after the
+register, so it adds no logic to the key path, and the masked flag is also
+the eligibility of the class for a discard in that slot.
+
 Stamps of new flows
 -------------------
 

@@ -240,7 +240,6 @@ module sqm_departure
   // Phase B effects
   logic          victim_valid;
   logic          removed;
-  logic          [NUM_CLASSES-1:0] hold_next;
   logic          reuse;
   desc_id_t      alloc_desc;
   logic          append_done;
@@ -252,6 +251,9 @@ module sqm_departure
   logic          removed_empties;
   position_t     removal_position;
   flow_id_t      removal_flow;
+
+  // Classes held out of the next slot
+  logic          hold_next           [NUM_CLASSES];
 
   // Weight writes
   logic          last_valid;

@@ -43,7 +43,7 @@ module sqm_departure_apply
     input  position_t     i_chain_position[NUM_CLASSES],
     output logic          o_victim_valid,
     output logic          o_removed,
-    output logic          [NUM_CLASSES-1:0] o_hold_next,
+    output logic          o_hold_next     [NUM_CLASSES],
     output logic          o_reuse,
 
     // Virtual time
@@ -73,10 +73,7 @@ module sqm_departure_apply
     output logic        o_state_wr_en,
     output flow_id_t    o_state_wr_flow,
     output flow_state_t o_state_wr_data,
-    // The restamped head takes its due time from the removed entry.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  desc_t       i_desc_rd_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic        o_desc_wr_en,
     output desc_id_t    o_desc_wr_addr,
     output desc_t       o_desc_wr_data,
@@ -626,6 +623,14 @@ module sqm_departure_apply
   endproperty
   a_stamp_removal :
   assert property (p_stamp_removal);
+
+  // Check the due time that the removed entry carries for its next packet against the table
+  property p_next_due;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (removed && victim.next_valid) |-> (victim.next_due == i_desc_rd_data.due);
+  endproperty
+  a_next_due :
+  assert property (p_next_due);
 
   // Check the next packet of a removed head has its finish time and bucket
   property p_restamp_ready;

@@ -27,7 +27,7 @@ module sqm_departure_heads
     input  logic                            i_tx_credit,
     input  logic                            i_discard_due,
     input  class_id_t                       i_victim_class,
-    input  logic          [NUM_CLASSES-1:0] i_hold_next,
+    input  logic                            i_hold_next           [NUM_CLASSES],
     output logic          [NUM_CLASSES-1:0] o_head_visible,
     output cells_t                          o_head_cells          [NUM_CLASSES],
     output logic                            o_depart,
@@ -444,17 +444,38 @@ module sqm_departure_heads
 
 `ifndef SYNTHESIS
 
-  // Check the registered keys stand for the heads of the decision, less a held class
-  logic [NUM_CLASSES-1:0] hold_r;
+  // Follow the held classes
+  logic hold_r[NUM_CLASSES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_r <= '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        hold_r[c] <= 1'b0;
+      end
     end else if (i_phase_b) begin
       hold_r <= i_hold_next;
     end
   end
 
+  // Check a held class loses no packet in the slot after the pushout that passed a new flow
+  logic removal_held;
+
+  always_comb begin
+    removal_held = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (hold_r[c] && (removal_class == class_id_t'(c))) begin
+        removal_held = 1'b1;
+      end
+    end
+  end
+
+  property p_hold_kept;
+    @(posedge i_clk) disable iff (!i_rst_n) removal |-> !removal_held;
+  endproperty
+  a_hold_kept :
+  assert property (p_hold_kept);
+
+  // Check the registered keys stand for the heads of the decision, less a held class
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_key_check
     property p_key_head;
       @(posedge i_clk) disable iff (!i_rst_n)

@@ -12,7 +12,8 @@ module sqm_edd
     // the entry behind it, or one of the two inserts of the cycle
     input logic       i_load,
     input logic       i_head_valid_next[NUM_CLASSES],
-    input logic [NUM_CLASSES-1:0] i_hold,
+    // Classes kept out of the next decision
+    input logic       i_hold           [NUM_CLASSES],
     input logic [3:0] i_head_source    [NUM_CLASSES],
     input due_t       i_head_due       [NUM_CLASSES],
     input due_t       i_second_due     [NUM_CLASSES],
@@ -26,7 +27,7 @@ module sqm_edd
 );
 
   logic                   valid_r   [NUM_CLASSES];
-  logic [NUM_CLASSES-1:0] hold_r;
+  logic                   hold_r    [NUM_CLASSES];
   logic                   standing  [NUM_CLASSES];
   key_t                   key_r     [NUM_CLASSES];
   key_t                   key_next  [NUM_CLASSES];
@@ -50,8 +51,8 @@ module sqm_edd
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         valid_r[c] <= 1'b0;
+        hold_r[c]  <= 1'b0;
       end
-      hold_r <= '0;
     end else if (i_load) begin
       valid_r <= i_head_valid_next;
       hold_r  <= i_hold;

@@ -37,6 +37,7 @@ module sqm_regs
     output logic         [    BOUND_W-1:0] o_delay_bound     [NUM_CLASSES],
     output shift_t                         o_bucket_shift    [NUM_CLASSES],
     output logic         [      DUE_W-1:0] o_cycle,
+    output logic         [      DUE_W-1:0] o_cycle_ahead,
     output logic                           o_flow_req_valid,
     output logic                           o_flow_req_write,
     output logic         [ FLOW_IDX_W-1:0] o_flow_req_flow,
@@ -135,6 +136,7 @@ module sqm_regs
   logic        [       OCC_W:0] threshold_r;
   logic        [   RATIO_W-1:0] ratio_r;
   logic        [     DUE_W-1:0] cycle_r;
+  logic        [     DUE_W-1:0] cycle_ahead_r;
   logic        [   BOUND_W-1:0] bound_r             [NUM_CLASSES];
   shift_t                       shift_r             [NUM_CLASSES];
   logic        [ ENABLED_W-1:0] enabled_r           [NUM_CLASSES];
@@ -385,13 +387,18 @@ module sqm_regs
   end
 
   // Count cycles, or take a written value in the next cycle
+  // The count one ahead is kept beside it, so that the EDD keys see the next count without
+  // an increment in front of their subtract.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cycle_r <= '0;
+      cycle_r       <= '0;
+      cycle_ahead_r <= DUE_W'(1);
     end else if (reg_write && !reg_refused && (word == WORD_W'(ADDR_CYCLE >> 2))) begin
-      cycle_r <= wdata;
+      cycle_r       <= wdata;
+      cycle_ahead_r <= wdata + 1'b1;
     end else begin
-      cycle_r <= cycle_r + 1'b1;
+      cycle_r       <= cycle_r + 1'b1;
+      cycle_ahead_r <= cycle_ahead_r + 1'b1;
     end
   end
 
@@ -559,8 +566,16 @@ module sqm_regs
   assign o_delay_bound  = bound_r;
   assign o_bucket_shift = shift_r;
   assign o_cycle        = cycle_r;
+  assign o_cycle_ahead  = cycle_ahead_r;
 
 `ifndef SYNTHESIS
+
+  // Check the count ahead stays one above the counter
+  property p_cycle_ahead;
+    @(posedge i_clk) disable iff (!i_rst_n) cycle_ahead_r == cycle_r + 1'b1;
+  endproperty
+  a_cycle_ahead :
+  assert property (p_cycle_ahead);
 
   // Check the request is held until taken
   property p_request_held;

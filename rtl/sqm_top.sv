@@ -69,6 +69,7 @@ module sqm_top
   due_t                            cycle;
   logic                            cycle_write;
   due_t                            cycle_next;
+  due_t                            cycle_ahead;
   logic                            flow_req_valid;
   logic                            flow_req_write;
   logic         [  FLOW_IDX_W-1:0] flow_req_flow;
@@ -294,6 +295,7 @@ module sqm_top
       .o_delay_bound     (delay_bound),
       .o_bucket_shift    (bucket_shift),
       .o_cycle           (cycle),
+      .o_cycle_ahead     (cycle_ahead),
       .o_flow_req_valid  (flow_req_valid),
       .o_flow_req_write  (flow_req_write),
       .o_flow_req_flow   (flow_req_flow),
@@ -317,7 +319,7 @@ module sqm_top
   // in that cycle is decoded here from the APB access, as the register unit applies it.
   assign cycle_write = i_psel && i_penable && i_pwrite && (i_pstrb == 4'hF) &&
       (i_paddr[APB_ADDR_W-1:2] == ADDR_CYCLE[APB_ADDR_W-1:2]);
-  assign cycle_next = cycle_write ? i_pwdata : cycle + 1'b1;
+  assign cycle_next = cycle_write ? i_pwdata : cycle_ahead;
 
   // Admission
   sqm_admission #(

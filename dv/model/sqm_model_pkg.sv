@@ -614,7 +614,7 @@ package sqm_model_pkg;
       int base;
       int flow;
       bit seen;
-        key   = -1;
+      key   = -1;
       ahead = -1;
       if (class_packets[class_id] == 0) return -1;
       seen = 0;
@@ -905,7 +905,7 @@ package sqm_model_pkg;
 
       // Step 2: admission or invalid discard
       admitted_now = 0;
-      empty_admit  = 0;
+      empty_admit = 0;
       admitted_new_class = -1;
       if (input_queue.size() != 0 && longint'(input_queue[0].cycle) + ENQ_LATENCY <= start) begin
         cand = input_queue[0];

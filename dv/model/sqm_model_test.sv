@@ -621,6 +621,49 @@ module sqm_model_test;
     expect_value("finish of B", model.finish[3], 16384);
     expect_value("raised stamps", model.stat_raise, 1);
 
+    // The pushout of A1 passes B in the slot that admits B, so class 0 has no head in the next
+    // slot. A class 1 jumbo, due 1,000 cycles after A2, takes that slot's credit, and B,
+    // raised to V, leaves before A2.
+    $display("case pushout_hold");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(INIT, 32'h10000, flow_word(1, 3, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
+    wr(INIT + 2, 32'h10008, flow_word(1, 1, 256));
+    wr(INIT + 3, 32'h1000C, flow_word(1, 0, 128));
+    wr(INIT + 4, 32'h88, 1000);
+    fillers(2100);
+    enq(2196, 1, 64, 32'hA1);
+    enq(2198, 1, 64, 32'hA2);
+    for (int unsigned i = 0; i < 54; i++) enq(2202 + 2 * i, 2, 9216, 32'h1000 + i);
+    enq(2310, 2, 7680, 32'h1036);
+    enq(2312, 3, 64, 32'hB1);
+    // Open the MAC so that the first credit comes back for the slot after the pushout (135)
+    mac_open_cycle = 2317;
+    run(3000);
+    handles = {32'hA1};
+    reasons = {REASON_PUSHOUT_FULL};
+    classes = {0};
+    expect_disc("pushout_hold", handles, reasons, classes);
+    $display("  pushout in slot %0d", disc_seen.size() != 0 ? disc_seen[0].slot : -1);
+    order = {
+      32'h100,
+      32'h101,
+      32'h102,
+      32'h103,
+      32'h104,
+      32'h105,
+      32'h106,
+      32'h107,
+      32'h1000,
+      32'hB1,
+      32'hA2
+    };
+    while (tx_seen.size() > order.size()) void'(tx_seen.pop_back());
+    expect_tx("pushout_hold", order);
+    expect_value("held slots", model.stat_hold, 1);
+    mac_open_cycle = 100000;
+
     // Two lists per bucket: the lower half leaves before the upper half
     $display("case bucket_halves");
     events.delete();

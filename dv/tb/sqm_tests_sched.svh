@@ -569,6 +569,8 @@ task automatic test_rate_pushout();  /*verilator no_inline_task*/
            tx_taken, window, tx_rate, real'(window) / real'(tx_taken), tx_rate * 384.0);
   $display("rate: %0d pushouts (%0d full), lowest occupancy %0d, full mark %0d", pushouts,
            u_scoreboard.model.stat_full - start_full, low_occupancy, NUM_CELLS - 72);
+  $display("rate: %0d slots with a class held after a pushout that passed a new flow",
+           u_scoreboard.model.stat_hold);
   u_fabric.running = 0;
   if (pushouts == 0) tb_fail($sformatf("cycle=%0d no pushout in the window", now_cycle()));
   if (enq_taken * 2 < window)

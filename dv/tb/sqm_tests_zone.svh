@@ -324,7 +324,9 @@ task automatic test_zone_hold();  /*verilator no_inline_task*/
   if (u_scoreboard.model.stat_hold == 0) tb_fail("no class was held after a pushout");
   tb_note($sformatf(
           "%0d rounds, %0d stamps raised to V, %0d slots with a held class",
-          $size(variants),
+          $size(
+              variants
+          ),
           u_scoreboard.model.stat_raise,
           u_scoreboard.model.stat_hold
           ));

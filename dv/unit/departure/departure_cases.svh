@@ -586,6 +586,30 @@ task automatic case_lister_half();
   push_mode = PUSH_NONE;
   drain();
 
+  // The same with flow 31 sent one slot after the pushouts start. A pushout in a slot that
+  // makes a flow of its class backlogged holds the class for one slot, and with this order the
+  // restamp of flow 2 still lands right behind the late restamp of flow 1.
+  $display("case %s: a restamp behind a late restamp that is the lister, pushouts first",
+           case_name);
+  block_credits();
+  for (int unsigned flow = 1; flow <= 12; flow ++) send(flow, 10 * flow);
+  send(1, 70);
+  send(2, 60);
+  wait_sent();
+  wait_slots(12);
+  send(30, 80);
+  @(negedge clk);
+  @(negedge clk);
+  push_class = 0;
+  push_count = 2;
+  push_mode  = PUSH_CLASS;
+  @(negedge clk);
+  @(negedge clk);
+  send(31, 80);
+  wait_slots(6);
+  push_mode = PUSH_NONE;
+  drain();
+
   expect_reach("second inserts into the lister's half", lister_half_inserts, 4);
   expect_reach("second inserts behind a late lister", late_lister_half_inserts, 1);
   expect_reach("stamps before a late lister", late_lister_stamps, 1);

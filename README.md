@@ -92,11 +92,10 @@ No test builds it, and the assertion `a_insert_after_removal` reports it.
 
 Every run of the regression compares each transmit and discard in order with
 the reference model and checks handle conservation and per-flow order. Its
-only failures are the fairness bound in one round of `zone_hold`, where a
-slow flow is served twice while a new flow is not yet visible, and the flow
-share of discards in four `loss_ratio` points, which the head-packet EDD key
-steers onto flows whose heads are young. Such a miss changes which packet
-leaves or is pushed out first, and it loses or duplicates no packet. A missed
+only failures are the flow share of discards in four `loss_ratio` points,
+which the head-packet EDD key steers onto flows whose heads are young. Such
+a miss changes which packet is pushed out, and it loses or duplicates no
+packet. A missed
 target lets every later check of its run go on, and a listed run counts as a
 known failure only when it ends with the verdict that
 `dv/tests/cases/known_failures.txt` gives for it (see `dv/README.md`).
@@ -179,7 +178,7 @@ the RTL of each layout.
 | Removals per slot, one flow per bucket in every class | 1.0000, both builds | `make test` (`one_flow_per_bucket`) |
 | Enqueues and departures per cycle, 64-byte packets offered every two cycles, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (one every 2.5804 cycles, 148.81 Mpps), both builds | `make test` (`rate_pushout`) |
 | Removals per slot, one flow of 64-byte packets above the full mark, MAC at 148.8 Mpps with short stalls | 1.0000, with 2,029 (default) and 2,001 (minimum) pushouts between two departures in 10,000 slots | `make test` (`lone_flow_pushout`) |
-| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000. Service counts transmits and pushouts, Lmax is the largest length that the flow has sent, and each pair is compared over every interval in which both flows are backlogged. A flow is backlogged from the slot that admits a packet into it while it holds none until the slot that removes its last packet | met at every check. The largest spread of a pair is 0.993 (default) and 0.982 (minimum) of its bound at 20,000 removals. With the 64 flows arriving from the start (`fairness_arrival`) it is 0.993 and 0.994 (default, two seeds) and 0.979 to 0.983 (minimum, four seeds), and in `pending_pass_over` 0.997 and 0.989. In `fairness_bucket_order` (design review R13) it is 0.833. The bound is missed in one round of `zone_hold` (see `doc/known_issues.rst`) | `make test` (`fairness`, `fairness_arrival`, `pending_pass_over`, `fairness_bucket_order`) |
+| Fairness bound checked on every removal, 64 flows of one class spanning 1:1000. Service counts transmits and pushouts, Lmax is the largest length that the flow has sent, and each pair is compared over every interval in which both flows are backlogged. A flow is backlogged from the slot that admits a packet into it while it holds none until the slot that removes its last packet | met at every check. The largest spread of a pair is 0.993 (default) and 0.982 (minimum) of its bound at 20,000 removals. With the 64 flows arriving from the start (`fairness_arrival`) it is 0.993 and 0.994 (default, two seeds) and 0.977 to 0.983 (minimum, four seeds), and in `pending_pass_over` 0.997 and 0.989. In `fairness_bucket_order` (design review R13) it is 0.833, and over the twelve rounds of `zone_hold`, which hold a class for one slot after a pushout that passed a new flow (design review R48), 0.999 (default) and 0.995 (minimum) | `make test` (`fairness`, `fairness_arrival`, `pending_pass_over`, `fairness_bucket_order`, `zone_hold`) |
 | A flow-table access every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles (30 reads and 30 writes), 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
 | Share of the transmitted bytes of a backlogged flow whose inverse weight is written from 256 to 1,024 and then to 128, against its weight share among four flows | 0.3540, 0.1203 and 0.5217 against 0.3529, 0.1200 and 0.5217 (default), 0.3534, 0.1205 and 0.5213 (minimum), and every stamp takes the new weight from slot j + 2 on | `make test` (`weight_backlog`) |
 | Weight write to a flow whose packets wait behind 8, 12 or 16 flows of its class, placed in every slot from before the walker fetches it to after its first restamp, and 40 writes under random traffic at 105 % load | every stamp matches the model, both builds | `make test` (`weight_unfetched`) |
