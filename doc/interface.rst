@@ -428,8 +428,13 @@ stamped::
 
    d    = (Fp - V[c]) mod 2^48
    base = Fp    if Pv = 1 and Ep = E[c] and d < 2^K[c]
+                and (Fp >> K[c]) = (V[c] >> K[c])
           V[c]  otherwise
    F    = (base + L * w) mod 2^48
+
+Because ``Fp`` must lie in the bucket of ``V[c]``, compared over all 48 bits,
+a stamp taken from it never maps ahead of that bucket in calendar order, even
+with a step of one zone.
 
 When the head packet of a flow is removed, by departure or pushout, with
 finish time F:

@@ -63,6 +63,7 @@ module sqm_virtual_time
   finish_t   stamp_from_prev_r;
   finish_t   stamp_from_virtual_r;
   finish_t   stamp_distance_r;
+  finish_t   stamp_bucket_diff_r;
   logic      stamp_prev_ok_r;
   shift_t    stamp_shift_r;
   class_id_t stamp_class_r;
@@ -148,8 +149,9 @@ module sqm_virtual_time
     end
   end
 
-  // Stamp a newly backlogged flow from the state left by step 1: both sums and the distance
-  // to the previous finish in phase B, the choice and the bucket in the next phase A
+  // Stamp a newly backlogged flow from the state left by step 1: both sums, the distance to
+  // the previous finish and the bits in which it differs from V in phase B, the choice and the
+  // bucket in the next phase A
   always_comb begin
     finish_t virtual_time;
     epoch_t  epoch;
@@ -170,6 +172,7 @@ module sqm_virtual_time
       stamp_from_prev_r <= i_stamp_prev_finish + FIN_W'(i_stamp_product);
       stamp_from_virtual_r <= stamp_virtual + FIN_W'(i_stamp_product);
       stamp_distance_r <= i_stamp_prev_finish - stamp_virtual;
+      stamp_bucket_diff_r <= i_stamp_prev_finish ^ stamp_virtual;
       stamp_prev_ok_r <= i_stamp_prev_valid && (i_stamp_prev_epoch == stamp_epoch);
       stamp_shift_r <= shift_of(i_stamp_class);
       stamp_class_r <= i_stamp_class;
@@ -207,11 +210,13 @@ module sqm_virtual_time
   // Choose the base, and compare the stamp with every later value of V before the insert:
   // the pushout of its own slot, or the head of its class that the slot of the insert removes.
   // Both sums are compared, so that the base choice selects a compare result.
+  // The previous finish is taken only within V's own bucket: one bucket width ahead of V but in
+  // the next bucket, its stamp could wrap a zone onto a bucket ahead of V.
   always_comb begin
     finish_t span_mask;
     logic    from_prev;
     span_mask = ~((FIN_W'(1) << stamp_shift_r) - FIN_W'(1));
-    from_prev = stamp_prev_ok_r && ((stamp_distance_r & span_mask) == '0);
+    from_prev = stamp_prev_ok_r && (((stamp_distance_r | stamp_bucket_diff_r) & span_mask) == '0);
     stamp_finish = from_prev ? stamp_from_prev_r : stamp_from_virtual_r;
     stamp_position = position_of(stamp_finish, stamp_shift_r, BUCKET_W);
     raise_pushed = stamp_pushed_r && (from_prev ? behind(stamp_from_prev_r, stamp_pushed_finish_r) :

@@ -764,7 +764,8 @@ package sqm_model_pkg;
       flow_class[flow] = class_id;
       distance = (prev_finish[flow] - vtime[class_id]) & FIN_MASK;
       if (prev_valid[flow] && prev_epoch[flow] == epoch[class_id] &&
-          distance < (longint'(1) << shift[class_id]))
+          distance < (longint'(1) << shift[class_id]) &&
+          (prev_finish[flow] >> shift[class_id]) == (vtime[class_id] >> shift[class_id]))
         base = prev_finish[flow];
       else base = vtime[class_id];
       finish[flow] = (base + longint'(entry.length) * longint'(weight_for_stamp(flow))) & FIN_MASK;

@@ -152,6 +152,7 @@ module sqm_model_test;
     int unsigned handles[$];
     int unsigned reasons[$];
     int unsigned classes[$];
+    in_entry_t   entry;
 
     failures = 0;
     model = new(FLOWS, CELLS, DELAY_CLASSES, BUCKETS);
@@ -481,6 +482,34 @@ module sqm_model_test;
       32'hC3
     };
     expect_tx("previous_finish", order);
+
+    // A previous finish within 2^K of V is taken only in V's own bucket. V lies
+    // 1,024 below the end of zone 0 at K = 12, and a step of 9216 * 455 falls
+    // 1,024 short of a zone.
+    $display("case previous_finish_bucket");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(12, 32'h84, 12);
+    wr(INIT, 32'h10004, flow_word(1, 0, 455));
+    wr(INIT + 1, 32'h10008, flow_word(1, 0, 455));
+    mac_open_cycle = 0;
+    run(INIT + 40);
+    model.vtime[0] = 4194304 - 1024;
+    for (int unsigned f = 1; f <= 2; f++) begin
+      model.prev_valid[f] = 1;
+      model.prev_epoch[f] = model.epoch[0];
+    end
+    model.prev_finish[1] = 4194304 + 1024;
+    model.prev_finish[2] = 4194304 - 512;
+    entry = '0;
+    entry.length = 9216;
+    for (int unsigned f = 1; f <= 2; f++) begin
+      entry.flow   = 14'(f);
+      entry.handle = 20'(32'hE0 + f);
+      model.admit(entry);
+    end
+    expect_value("finish of A, from V", model.finish[1], 8386560);
+    expect_value("finish of B, from its previous finish", model.finish[2], 8387072);
 
     // A new flow waits VISIBLE_LATENCY slots before it can overtake a backlogged one
     $display("case visible_order");

@@ -300,7 +300,8 @@ package departure_model_pkg;
         distance = (prev_finish[flow] - virtual_time[class_id]) & FINISH_MASK;
         base     = virtual_time[class_id];
         if (prev_valid[flow] && prev_epoch[flow] == epoch[class_id] &&
-            distance < (64'd1 << shift[class_id])) begin
+            distance < (64'd1 << shift[class_id]) &&
+            (prev_finish[flow] >> shift[class_id]) == (virtual_time[class_id] >> shift[class_id])) begin
           base = prev_finish[flow];
           if (base != virtual_time[class_id]) previous_finish_stamps++;
         end
