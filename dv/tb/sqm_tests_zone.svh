@@ -334,6 +334,6 @@ endtask
 task automatic run_zone_test(string name);
   case (name)
     "zone_hold": test_zone_hold();
-    default: tb_fail("unknown test");
+    default: run_stamp_test(name);
   endcase
 endtask
