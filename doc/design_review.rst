@@ -9,7 +9,7 @@ worked through the plan. R22 to R28 and R30 concern the calendar section of
 the microarchitecture and the table ports, R32 to R36 the class due queue of
 the specification, and R37 to R39 the weight rule of the specification and
 its section of the microarchitecture. R29, R31 and R45 to R48 were found by
-tests. R40 to R44 were worked through the section on paths between units,
+tests, and R49 by reasoning. R40 to R44 were worked through the section on paths between units,
 the EDD key field and the zone flip rule. The class due queue of R32 to R36 was removed when the key returned to
 the head packet, and those rows keep the case that they were written for.
 
@@ -585,3 +585,20 @@ make target and says so.
      - ``zone_hold`` on both builds (12 rounds, 3 held slots, 0.999 and
        0.995 of the bound), the assertion ``a_hold_kept`` in every top-level
        run, the model's own test and the departure unit cases.
+   * - R49
+     - A flow empties with ``Fp`` in bucket 0 of zone 1. After its class has
+       restarted 65,536 times, so that E is back at ``Ep``, V lies in the last
+       bucket of zone 0 less than one bucket width below ``Fp``. The stamp
+       takes ``Fp``, and a step of almost one zone places the flow in bucket 0
+       of zone 0, ahead of V. The list of the last removal is then no longer
+       the first list of its class, so a window overflow can drop its held
+       entries and a later search can enter it through a stale bucket first.
+     - high
+     - ``Fp`` is taken only when ``Fp >> K = V >> K`` over all 48 bits, so a
+       stamp from ``Fp`` never maps ahead of V. ``sqm_virtual_time``
+       registers ``Fp xor V`` in phase B beside the distance and masks both
+       in phase A.
+     - ``stamp_other_bucket`` on both builds, which failed with
+       ``a_insert_after_removal`` before the fix, the model case
+       ``previous_finish_bucket``, and ``a_insert_after_removal`` in every
+       top-level run.

@@ -55,22 +55,6 @@ Design
   about one load-meter interval, while the deficits follow meters that
   average about four intervals. Every other point of ``make loss`` is within
   5.1 %.
-* A new stamp based on the previous finish can map ahead of the last removal
-  of its class in calendar order. ``Fp`` is taken while it lies less than one
-  bucket width ahead of V, and a step can be as large as one zone. When V
-  lies in the last bucket of its zone, ``Fp`` in the first bucket of the other
-  zone and the step within one bucket width of a zone, the stamp maps to the
-  first bucket of the current zone, ahead of V, without being raised. The
-  specification orders the flow there, and the model agrees. In the RTL the
-  list of the last removal then no longer stays first, so a window overflow
-  can drop its held entries, and a later search can enter it through a
-  bucket first that names a flow that has left it (see Tables in
-  ``doc/microarchitecture.rst``). ``a_insert_after_removal`` fails at such an
-  insert. ``Fp`` lies in another bucket than V only when V has gone once
-  around 2^48 since the flow emptied, or when the class has restarted 65,536
-  times since then, and no test builds the case. A configuration check that
-  refuses a largest step above ``(B - 1) * 2^K[c]`` would keep every stamp
-  less than one zone ahead of V.
 * The discard counter stays within -max(LW, 1.0) to LW. For a loss weight
   below 1.0 it can reach below -LW (down to -1.0), so the requirement's
   invariant (within one loss weight of zero) holds only for LW of 1.0 or more.
@@ -156,9 +140,9 @@ Verification
 Sign-off
 --------
 
-* ``make pnr`` has not been run on the RTL with raised stamps and the
-  head-packet key, which changed ``sqm_edd`` and ``sqm_head_window``. The
-  layouts below are of the older RTL that ``pnr/README.md`` names.
+* ``make pnr UNIT=sqm_edd`` was run again on the RTL with the head-packet
+  key and the class hold, and passes. The other layouts below are of the
+  older RTL that ``pnr/README.md`` names.
 * ``make pnr`` passes for ``sqm_pushout`` and ``sqm_edd`` only.
   ``sqm_admission`` misses setup by 61.5 ps at the WC corner after global
   routing, with +11.8 ps of hold slack, and detailed routing did not finish

@@ -171,7 +171,8 @@ Stamps of new flows
      - Work
    * - phase B of slot k
      - read flow state merged with step 1, both sums ``Fp + L w`` and
-       ``V + L w`` and the distance ``Fp - V``, with V after step 1, and the
+       ``V + L w``, the distance ``Fp - V`` and ``Fp xor V``, with V after
+       step 1, and the
        finish time and position of a step-3 pushout of the class
    * - phase A of slot k + 1
      - choice of the base, bucket and zone of the finish time, and two
@@ -731,10 +732,9 @@ and that no search enters the list of the last removal while that list holds
 flows (``a_search_entry``).
 
 The first point needs every stamp to lie less than one zone ahead of V in
-calendar order. A stamp based on the previous finish ``Fp`` can lie up to one
-zone and one bucket width ahead of V, and when V lies in the last bucket of
-its zone, such a stamp maps to the first bucket of the current zone (see
-``doc/known_issues.rst``).
+calendar order. A stamp based on the previous finish ``Fp`` is taken only when
+``Fp`` lies in the bucket of V, so it lies at most one zone after the end of
+that bucket and never maps ahead of V.
 
 .. list-table:: Reads and writes per slot
    :header-rows: 1

@@ -83,12 +83,11 @@ The block passes `make lint`, `make elab`, `make test`, `make formal`,
 `make coverage` and `make mutants` in CI, and every figure under Measured
 results names the make target that measured it.
 
-No test shows data corruption or a hang. One case is known by reasoning
-alone: a stamp taken from a flow's previous finish can map ahead of the last
-removal of its class when the virtual time lies in the last bucket of its
-zone, and the walker can then enter a list through a stale bucket first,
-which would send one flow twice and lose others (see `doc/known_issues.rst`).
-No test builds it, and the assertion `a_insert_after_removal` reports it.
+No test shows data corruption or a hang. A new flow is stamped from its
+previous finish only when that finish lies in the bucket of its class's
+virtual time, so no stamp maps ahead of the last removal of its class.
+`stamp_other_bucket` builds the case in which this matters, after the
+class epoch has wrapped.
 
 Every run of the regression compares each transmit and discard in order with
 the reference model and checks handle conservation and per-flow order. Its
@@ -215,12 +214,12 @@ its APB outputs without a register (-353.0 ps).
 The block is far larger than the 40,000 cells that the flow lays out whole,
 so `make pnr` takes it unit by unit, with `sqm_calendar` and
 `sqm_head_window` at reduced sizes. `pnr/README.md` names the RTL of each
-layout (`ca0ff3f` for `sqm_pushout`, `1824725` for `sqm_edd` and
-`sqm_admission`, `866244d` for the others). `make pnr UNIT=sqm_pushout` and
-`make pnr UNIT=sqm_edd` lay out the pushout unit (3,705 cells) and the
-departure decision (6,386 cells) with every net routed, no DRC violation and
-no negative setup or hold slack over the WC and BC corners (+345.1 and
-+5.1 ps, +516.2 and +14.5 ps). `make pnr UNIT=sqm_admission` misses setup by
+layout (`ca0ff3f` for `sqm_pushout`, `fa406d5` for `sqm_edd`, `1824725`
+for `sqm_admission`, `866244d` for the others). `make pnr UNIT=sqm_pushout`
+and `make pnr UNIT=sqm_edd` lay out the pushout unit (3,705 cells) and the
+departure decision (10,325 cells) with every net routed, no DRC violation
+and no negative setup or hold slack over the WC and BC corners (+345.1 and
++5.1 ps, +429.1 and +8.2 ps). `make pnr UNIT=sqm_admission` misses setup by
 61.5 ps after global routing on the path from `i_threshold` to
 `o_discard_due`, which has no register, and its detailed routing has not
 finished. `sqm_calendar` at its reduced size passed global routing with

@@ -201,13 +201,14 @@ the RTL of `d8623c5` on a loaded machine.
 | `waiting_weight_change`, `waiting_class_change`, `waiting_disable` | A weight, class or enable write while a descriptor of the flow waits, where the class change and the disable are refused. Six rounds then place the transfer from w - 5 to w around the write's completion w, which decides whether the descriptor takes the old or the new entry. |
 | `weight_backlog` | A backlogged flow's weight written from 256 to 1024 and then 128. Its byte share over 800 transmits must lie within 0.03 of its weight share, and rounds around the write check the slot from which stamps use the new weight. |
 | `weight_unfetched` | Weight writes to a flow whose packets wait outside the head window, placed in every slot around the walker's fetch and its first restamp, then 40 writes under random traffic. |
-| `zone_hold` | A new flow stamped into zone 0 while the only visible flow lies in zone 1, in twelve rounds. It expects the class to be held while the new flow is not yet visible (design review R30), which the specification and the RTL do not do. A round fails when it does not build its case, and reports as misses the fairness bound, the slot in which the new flow leaves, the removals of the flow in zone 1, the held slots and the victim of each discard where they differ from a hold. It is a known failure. |
+| `zone_hold` | A new flow stamped into zone 0 while the only visible flow lies in zone 1, in twelve rounds that place the last departure from zone 0 and the new flow's admission in one slot or a few slots apart, with departures, full pushouts and a threshold discard. The fairness bound is checked on every removal, and the run must raise at least one stamp to V and hold a class at least once (design review R30, R46 and R48). A round fails when it does not build its case. |
 | `shift_after_disable` | A bucket shift may be lowered only once its class has no enabled flow left (in `mutant_tests.txt`). |
 | `list_reentry` | Flows 200 to 225 in class 2 (class 4 where the build has it) at bucket shift 20, with the inverse weights of a mix that once left a list's bucket first naming a flow that had left the list. Flows 200 to 219 get two 64-byte packets behind a stalled MAC, then 64-byte packets arrive every two cycles with the MAC ready in bursts (30 cycles on, 60 off on average). A monitor of the model's calendar counts lists whose first flow left while they kept flows, lists that then lost every entry among the first eight of the class, and lists reached again after that. The test checks order and conservation only and does not require the second and third counts, because a stamp never lands ahead of the list of the class head once stamps that V has passed are raised, so nothing can push the rest of that list out of the first eight. |
 | `pending_pass_over` | With two transmit credits left, H (w 256,000, 1,500 bytes) is admitted alone in slot k and Y and Z (w 256, 64 bytes) in slots k + 1 and k + 2, so that H leaves in slot k + 2 and carries V past the stamp of Y. Y then gets a 1,518-byte packet every two cycles. The MAC stays stalled until the second packet of Y and Z are both visible (slot k + 8) and is then ready with probability 0.4. The bucket shift is 20, or the smallest that takes H's weight (22 on `min`). The fairness of H, Y and Z is checked on every removal, and the model must have raised a stamp. |
 | `fairness_arrival` | 64 flows of class 0 at inverse weights 256 x 1000^(i/63) and the smallest bucket shift that the largest allows. Packets of 64 to 1,518 bytes arrive at one descriptor every two cycles from the start, drawn in proportion to the rates, with the MAC ready with probability 0.3 for 20,000 cycles and then 40 cycles in every 80 for 20,000 more (`+phase_cycles=N`). The fairness check runs on every removal. |
 | `refused_class_pv` | Flow A (w 5,000) empties with Fp = 320,000 ahead of flow B (w 1), and a write to A that would clear Pv is refused: a class change to class 2 or 1 or a disable while A's next packet, transferred in S(j) - 4, waits at the write in S(j) + 1, or a class change with weight zero, with a step above the zone or with a strobe low. A's next packet must be stamped 640,000 from Fp, behind B's packets in the lower half of bucket 0. |
 | `edd_head_key` | Delay bounds of 1,000 cycles for classes 0 and 2. Behind a full transmit queue a slow flow of class 0 (w 0x40000) sends 1,500 bytes, class 2 a 64-byte packet 20 cycles later, and a fast flow of class 0 (w 16) two 64-byte packets 20 cycles after that. Class 2's packet is due before the head packet of class 0 and must leave first. |
+| `stamp_other_bucket` | A flow's previous finish lies one bucket ahead of V, in the first bucket of the other zone, after 65,536 class restarts, and the flow returns with a step just short of a zone. It must be stamped from V and leave after the flow that waits in V's list. |
 
 ## Checks
 

@@ -40,7 +40,7 @@ result.
 | Unit | Parameters | Cells | Area (um2) | Router DRC | Setup slack | Hold slack | `check_pnr.py` | RTL |
 |---|---|---|---|---|---|---|---|---|
 | `sqm_pushout` | defaults | 3,705 | 484.8 | 0 | 345.1 ps | 5.1 ps | pass | `ca0ff3f` |
-| `sqm_edd` | defaults | 6,386 | 763.2 | 0 | 516.2 ps | 14.5 ps | pass | `1824725` |
+| `sqm_edd` | defaults | 10,325 | 1,179.6 | 0 | 429.1 ps | 8.2 ps | pass | `fa406d5` |
 | `sqm_admission` | defaults | 13,676 | 1,825.8 | 145 left in the fourth iteration, stopped | -61.5 ps after global routing | 11.8 ps after global routing | fail | `1824725` |
 | `sqm_calendar` | `NUM_CLASSES=2 BUCKETS_PER_ZONE=256` | 22,460 | 2,931.9 | 1,375 after three iterations, stopped in the fourth | 432.4 ps after global routing | 23.2 ps after global routing | not run, the flow was stopped | `866244d` |
 | `sqm_head_window` | `DEPTH=4` | 28,034 | 4,298 after clock tree synthesis | not routed | -905.7 ps after clock tree synthesis | 0.03 ps after clock tree synthesis | not run, the flow was stopped | `866244d` |
@@ -48,7 +48,7 @@ result.
 | Unit | Run time | Router peak |
 |---|---|---|
 | `sqm_pushout` | 29 minutes | about 1.5 GB |
-| `sqm_edd` | 53 minutes with `PNR_CORES=2` on a loaded machine, 39 of them in detailed routing | 2.5 GB |
+| `sqm_edd` | 28 minutes with `PNR_CORES=2`, 21 of them in detailed routing | 4.0 GB |
 | `sqm_admission` | 26 minutes for the first router iteration | 4.3 GB in the first two iterations |
 | `sqm_calendar` | 1 hour 55 minutes for the first three router iterations with `PNR_CORES=3` | 7.1 GB |
 
