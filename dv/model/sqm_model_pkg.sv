@@ -66,7 +66,8 @@ package sqm_model_pkg;
   localparam int unsigned SNAP_PUSHED = 40;
   localparam int unsigned SNAP_DISABLED = 48;
   localparam int unsigned SNAP_LENGTH = 56;
-  localparam int unsigned SNAP_FIELDS = 64;
+  localparam int unsigned SNAP_PACKETS = 64;
+  localparam int unsigned SNAP_FIELDS = 72;
 
   typedef struct packed {
     logic [19:0] handle;
@@ -1032,6 +1033,7 @@ package sqm_model_pkg;
         snap_cur[SNAP_PUSHED+c] = pushed_out[c];
         snap_cur[SNAP_DISABLED+c] = discard_disabled[c];
         snap_cur[SNAP_LENGTH+c] = discard_length[c];
+        snap_cur[SNAP_PACKETS+c] = class_packets[c];
       end
     endfunction
 
@@ -1153,7 +1155,9 @@ package sqm_model_pkg;
           delay_bound[index] = data;
         end
         REG_BUCKET_SHIFT: begin
-          if (data > 31 || class_packets[index] != 0 ||
+          // The slot of the write is stepped already, so the class is taken
+          // as it was at the end of the slot before
+          if (data > 31 || snap_prev[SNAP_PACKETS+index] != 0 ||
               (enabled_count[index] != 0 && data < shift[index])) begin
             set_error(cycle);
             return 1;
@@ -1204,6 +1208,20 @@ package sqm_model_pkg;
       return 0;
     endfunction
 
+    // CNT after the loss weight load and before the discard of the load slot,
+    // for a read that completes in that slot
+    function bit loaded_count(longint cycle, output int unsigned value);
+      longint read_slot;
+      value = 0;
+      read_slot = (cycle - longint'(init_cycles)) / 2;
+      if (cycle < longint'(init_cycles) || read_slot != longint'(slot) - 1) return 0;
+      if (read_slot < INTERVAL_SLOTS + LW_LOAD_DELAY ||
+          (read_slot - LW_LOAD_DELAY) % INTERVAL_SLOTS != 0)
+        return 0;
+      value = uint_t'(clamp(longint'(int'(uint_t'(snap_prev[SNAP_CNT]))), snap_cur[SNAP_LW]));
+      return 1;
+    endfunction
+
     // Value of a read that completes in a cycle, newest state
     function int unsigned read_value(longint cycle, int unsigned address, output bit slverr);
       int unsigned kind;
@@ -1235,10 +1253,14 @@ package sqm_model_pkg;
       int unsigned kind;
       int unsigned index;
       int unsigned value;
+      int unsigned loaded;
+      bit load_read;
       bit ok;
       kind = decode(address, index);
       value = 0;
       ok = 0;
+      load_read = 0;
+      loaded = 0;
       case (kind)
         REG_ID: value = BLOCK_ID;
         REG_CTRL: value = 32'(enable);
@@ -1263,6 +1285,8 @@ package sqm_model_pkg;
         REG_SNAPSHOT: begin
           value = uint_t'(snap_prev[index]);
           ok = data == value || data == uint_t'(snap_cur[index]);
+          if (index == SNAP_CNT) load_read = loaded_count(cycle, loaded);
+          if (load_read) ok = ok || data == loaded;
         end
         REG_DELAY_BOUND: value = delay_bound[index];
         REG_BUCKET_SHIFT: value = shift[index];
@@ -1276,7 +1300,15 @@ package sqm_model_pkg;
       end
       ok = ok || data == value;
       case (kind)
-        REG_SNAPSHOT: expected = $sformatf("0x%08h or 0x%08h", value, uint_t'(snap_cur[index]));
+        REG_SNAPSHOT:
+        expected = load_read ? $sformatf(
+            "0x%08h, 0x%08h after the load's clamp, or 0x%08h",
+            value,
+            loaded,
+            uint_t'(snap_cur[index])
+        ) : $sformatf(
+            "0x%08h or 0x%08h", value, uint_t'(snap_cur[index])
+        );
         REG_STATUS: expected = $sformatf("0x%08h (bits near a change either way)", value);
         REG_CYCLE: expected = $sformatf("0x%08h within -4..+2", value);
         default: expected = $sformatf("0x%08h", value);

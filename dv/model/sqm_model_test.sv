@@ -34,6 +34,7 @@ module sqm_model_test;
   int unsigned mac_open_cycle;
   int unsigned mac_single_takes[$];
   int unsigned disc_open_cycle;
+  bit write_refused[$];
 
   function automatic int unsigned flow_word(bit enable, int unsigned class_id, int unsigned weight);
     return {enable, 3'b0, 3'(class_id), 25'(weight)};
@@ -66,17 +67,20 @@ module sqm_model_test;
     tx_seen.delete();
     tx_slots.delete();
     disc_seen.delete();
+    write_refused.delete();
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
       foreach (events[i]) begin
         if (events[i].cycle == cycle && events[i].kind == 2'(EV_ENQ))
           model.enqueue(cycle, events[i].a, events[i].b, events[i].c);
       end
       foreach (events[i]) begin
-        if (events[i].cycle == cycle && events[i].kind == 2'(EV_WRITE))
-          if (model.apb_write(cycle, events[i].a, events[i].b, 4'hF))
+        if (events[i].cycle == cycle && events[i].kind == 2'(EV_WRITE)) begin
+          write_refused.push_back(model.apb_write(cycle, events[i].a, events[i].b, 4'hF));
+          if (write_refused[$])
             $display(
                 "  write 0x%05h = 0x%08h refused in cycle %0d", events[i].a, events[i].b, cycle
             );
+        end
       end
       if ((cycle >= mac_open_cycle || cycle inside {mac_single_takes}) &&
           model.tx_expected.size() != 0 &&
@@ -140,6 +144,17 @@ module sqm_model_test;
       $display("  %s: expected %0d, seen %0d", name, expected, seen);
       failures++;
     end
+  endfunction
+
+  // Check whether the model allows a read value
+  function automatic void expect_read(string name, int unsigned cycle, int unsigned address,
+                                      int unsigned data, bit allowed);
+    string expected;
+    if (model.apb_read(cycle, address, data, 0, expected) != allowed) begin
+      $display("  %s: 0x%08h %s, expected %s", name, data, allowed ? "refused" : "allowed",
+               expected);
+      failures++;
+    end else $display("  %s: 0x%08h %s", name, data, allowed ? "allowed" : "refused");
   endfunction
 
   // Add eight filler packets that use up the transmit credits
@@ -717,6 +732,61 @@ module sqm_model_test;
     run(INIT + 2 * (2 * 32768));
     expect_value("M[0] after an idle interval", model.meter[0], 480);
     expect_value("M[1] after an idle interval", model.meter[1], 240);
+
+    // Bucket shift writes from S(100) - 1 to S(100) + 6 around a lone packet
+    // admitted in slot 100 and sent in slot 102, each raising the shift
+    $display("case bucket_shift_refusal");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(20, 32'h84, 12);
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
+    enq(INIT + 2 * 100 - 6, 1, 64, 32'hE1);
+    for (int offset = -1; offset <= 6; offset++) wr(INIT + 2 * 100 + offset, 32'h84, 14 + offset);
+    mac_open_cycle = 0;
+    run(INIT + 2 * 120);
+    expect_tx("lone packet", {32'hE1});
+    for (int offset = -1; offset <= 6; offset++)
+    expect_value($sformatf(
+                 "refusal of the write in S(100) %s%0d",
+                 (offset < 0) ? "- " : "+ ",
+                 (offset < 0) ? -offset : offset
+                 ), write_refused[4+offset], (offset >= 2 && offset <= 5) ? 1 : 0);
+    expect_value("K[0]", model.shift[0], 20);
+
+    // A DISCARD_COUNT read in the load slot can return CNT after the clamp.
+    // CNT reaches 1.0 by a low pushout in slot 32774, LW loads 0.25 in slot
+    // 32800, and the high pushout of that slot leaves CNT at 0.
+    $display("case load_clamp_read");
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(20, 32'h14, 32'h40);
+    wr(INIT, 32'h10004, flow_word(1, 0, 256));
+    wr(INIT + 1, 32'h10008, flow_word(1, 1, 256));
+    for (int unsigned i = 0; i < 8; i++) enq(2100 + 4 * i, 1 + i % 2, 64, 32'h400 + i);
+    for (int unsigned i = 0; i < 54; i++) enq(2200 + 4 * i, 1 + i % 2, 9216, 32'h500 + i);
+    enq(2430, 1, 4096, 32'h600);
+    enq(2434, 2, 4096, 32'h601);
+    enq(INIT + 2 * 32774 - 6, 1, 9216, 32'h602);
+    enq(INIT + 2 * 32800 - 6, 2, 9216, 32'h603);
+    mac_open_cycle  = 32'hFFFF_FFFF;
+    disc_open_cycle = 0;
+    run(INIT + 2 * 32800 - 1);
+    expect_value("occupancy", model.occupancy, CELLS - 72);
+    expect_value("CNT before the load", model.discard_count, 32'h1_0000);
+    expect_value("LW to load", model.pending_lw, 32'h4000);
+    run(INIT + 2 * 32800);
+    expect_value("CNT after the load slot", model.discard_count, 0);
+    expect_value("pushouts", model.disc_decided, 2);
+    for (int unsigned cycle = INIT + 2 * 32800; cycle <= INIT + 2 * 32800 + 1; cycle++) begin
+      expect_read($sformatf("read in cycle %0d, end of slot 32799", cycle), cycle, 32'h24,
+                  32'h1_0000, 1);
+      expect_read($sformatf("read in cycle %0d, clamped", cycle), cycle, 32'h24, 32'h4000, 1);
+      expect_read($sformatf("read in cycle %0d, end of slot 32800", cycle), cycle, 32'h24, 0, 1);
+      expect_read($sformatf("read in cycle %0d, other", cycle), cycle, 32'h24, 32'h8000, 0);
+    end
+    run(INIT + 2 * 32801);
+    expect_read("read in slot 32801, clamped", INIT + 2 * 32801, 32'h24, 32'h4000, 0);
+    expect_read("LOSS_WEIGHT in slot 32801", INIT + 2 * 32801, 32'h28, 32'h4000, 1);
 
     if (failures == 0) $display("PASS sqm_model_test");
     else $display("FAIL sqm_model_test %0d failures", failures);

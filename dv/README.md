@@ -379,3 +379,8 @@ after its transfer. The model steps slot j in the cycle before S(j), so a
 write that completes in S(j) + 1 finds slot j applied. A stamp computed in
 slot m takes the inverse weight of the last accepted write listed for slot m
 or earlier, each write being listed at j + `WEIGHT_LATENCY`.
+A bucket shift write checks the packets of its class at the end of the slot
+before the slot of the write, which the model keeps with the register values
+of that slot. A `DISCARD_COUNT` read that completes in a slot that loads LW
+may also return the count of the end of the slot before, clamped to the new
+LW.
