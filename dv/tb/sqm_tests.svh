@@ -1027,6 +1027,8 @@ initial begin
     "fairness_arrival": test_fairness_arrival();
     "refused_class_pv": test_refused_class_pv();
     "edd_head_key": test_edd_head_key();
+    "load_clamp_read": test_load_clamp_read();
+    "shift_refusal_slot": test_shift_refusal_slot();
     default: run_sched_test(name);
   endcase
 end

@@ -212,5 +212,6 @@ module tb_top
   `include "sqm_tests_header.svh"
   `include "sqm_tests_reset.svh"
   `include "sqm_tests_order.svh"
+  `include "sqm_tests_access.svh"
 
 endmodule

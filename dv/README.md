@@ -173,6 +173,8 @@ the RTL of `d8623c5` on a loaded machine.
 | `registers`, `unmapped_read` | Reset values, read-back, each kind of refused write and the sticky `ERROR` bit, and reads of unmapped addresses. |
 | `register_header` | Every register at the address, reset value, access type and field masks of `sw/sqm_regs.h`, flow entries through its macros, and its discard reasons against the model's. |
 | `load_read` | Under overload, a read of `METER[c]`, `LOSS_WEIGHT` or `DISCARD_COUNT` placed just before or at each load slot, which must complete in one cycle with the model's value. |
+| `load_clamp_read` | Both classes filled equally to the full mark behind a held MAC, and jumbos pushed over it one at a time, so that `CNT` lies outside -LW..LW of the next load. A `DISCARD_COUNT` read completes in cycle S(k) of the load slot k (then S(k) + 1 in the second interval), which also pushes out a head, so the count after the load's clamp differs from the counts at the end of slots k - 1 and k. |
+| `shift_refusal_slot` | In classes 0 and `NUM_CLASSES` - 1, a lone packet enters the empty class in slot n and leaves in slot n + 2, with a `BUCKET_SHIFT` write that completes in one of cycles S(n) - 1 to S(n) + 6. The writes from S(n) + 2 to S(n) + 5 must be refused and the others accepted. |
 | `loss_ratio` | Two-to-one overload at one target ratio and mix (see Loss accuracy). |
 | `fairness` | 64 flows of class 0 with inverse weights spanning 1:1000 and packets of 64 to 9,216 bytes, kept backlogged behind a paced MAC. The fairness check runs on every removal (`+packets=N` removals). |
 | `fairness_bucket_order` | Two fast flows fill three buckets each with 640-byte and three with 64-byte packets in opposite order, under the bucket width set by a flow at 100,000. |
