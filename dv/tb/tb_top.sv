@@ -213,5 +213,6 @@ module tb_top
   `include "sqm_tests_reset.svh"
   `include "sqm_tests_order.svh"
   `include "sqm_tests_stamp.svh"
+  `include "sqm_tests_access.svh"
 
 endmodule
