@@ -8,9 +8,9 @@ sqm_loss_checker loss_checker = new(NUM_CLASSES);
 always @(posedge clk) begin
   if (!rst_n) loss_checker.measuring = 0;
   else
-    loss_checker.sample(enq_valid && enq_ready, enq_flow, enq_length, tx_valid && tx_ready,
-                        tx_length, tx_flow, disc_valid && disc_ready && disc_reason <= 3'd1,
-                        disc_flow);
+    loss_checker.sample(enq_valid && enq_ready, enq_flow, enq_length, enq_handle,
+                        tx_valid && tx_ready, tx_length, tx_flow, tx_handle,
+                        disc_valid && disc_ready, disc_reason <= 3'd1, disc_flow, disc_handle);
 end
 
 localparam int unsigned LOSS_INTERVAL_SLOTS = 32768;
@@ -161,7 +161,8 @@ task automatic test_loss_ratio();  /*verilator no_inline_task*/
     if (started && !loss_checker.measuring) break;
     check_loss_weight(target * 256, interval);
     if (interval == warmup) begin
-      loss_checker.start(high_goal);
+      loss_checker.share_min_discards = LOSS_SHARE_MIN_DISCARDS;
+      loss_checker.start(high_goal, u_scoreboard.model);
       started = 1;
     end
     tb_note($sformatf(
@@ -198,13 +199,16 @@ task automatic test_loss_ratio();  /*verilator no_inline_task*/
             ));
   foreach (loss_checker.flow_id[i])
     tb_note($sformatf(
-            "flow %0d class %0d: offered %0d, transmitted %0d, discarded %0d, share error %0.4f",
+            "flow %0d class %0d: offered %0d, transmitted %0d, discarded %0d, share error %0.4f, %s",
             loss_checker.flow_id[i],
             loss_checker.flow_class[i],
             loss_checker.flow_offered[i],
             loss_checker.flow_sent[i],
             loss_checker.flow_discarded[i],
             loss_checker.share_error(
+                i
+            ),
+            loss_checker.flow_figures(
                 i
             )
             ));
