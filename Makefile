@@ -51,7 +51,7 @@ FORMAL_DEEP_TARGETS = $(patsubst %.sby,formal-%,$(notdir $(FORMAL_DEEP)))
 	$(LINT_VERILATOR) $(LINT_SLANG) lint-format $(FORMAL_TARGETS)
 
 help:
-	@echo "Targets: lint elab test long formal formal-deep coverage mutants synth gate pnr"
+	@echo "Targets: lint elab test long loss loss-share walker-seeds formal formal-deep coverage mutants synth gate pnr"
 
 check-filelist:
 	@test -f $(FILELIST) || { echo "FAIL: missing $(FILELIST)"; exit 1; }
@@ -115,6 +115,13 @@ long: check-filelist
 .PHONY: loss
 loss: check-filelist
 	BUILD_DIR=$(BUILD_DIR)/loss RUN_TIMEOUT=7200 dv/run_regress.sh dv/tests/cases/loss_grid.txt
+
+# The two flow-share lines of the regression to 256,000 high-priority
+# discards, with the share error at every doubling (outside CI)
+.PHONY: loss-share
+loss-share: check-filelist
+	BUILD_DIR=$(BUILD_DIR)/loss-share RUN_TIMEOUT=3600 dv/run_regress.sh \
+	  dv/tests/cases/loss_share_ladder.txt
 
 # Seed ranges of walker_contention, 1,000 at the minimum build and 100 at the default
 # build (outside CI). WALKER_SEEDS_MAX limits the runs per configuration.

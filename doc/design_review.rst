@@ -398,9 +398,16 @@ make target and says so.
      - Open. The key was for a time the oldest due time of the class's
        buffered admissions, which broke the EDD order of the heads (R32). The
        key is the due time of the head packet again, as the requirements ask,
-       and the flow-share miss is listed in the known issues.
+       and the flow-share miss is listed in the known issues. The per-flow
+       figures of ``loss_ratio`` confirm the case. Over windows of 256,000
+       high-priority discards each flow's removals match its arrivals within
+       0.3 %, the pushed-out packets of every flow are younger than its
+       transmitted ones, and the worst share error is still 40.2 %
+       (``min``) and 96.0 % (``flows_max``) against chance errors of 0.35 %
+       and 0.53 %.
      - The ``loss_ratio`` lines of the regression at 2 and 4 delay classes,
-       listed as known failures, and ``make loss``, which runs outside CI.
+       listed as known failures, and ``make loss`` and ``make loss-share``,
+       which run outside CI.
    * - R32
      - With the class key, the head of one class can leave after the head of
        another class that is due earlier. Flows g (due 30,100) and f (due

@@ -34,21 +34,38 @@ Design
   class is the only one with a head and a transmit credit is free, that slot
   sends nothing. ``rate_pushout``, which pushes out while new flows arrive,
   still measures one departure every 2.5804 cycles on both builds.
-* Each flow's share of its class's discards misses its rate share. The EDD key
-  is the due time of the class head packet, as the requirements ask. A flow
-  with a short queue has a young head, so its class loses the EDD choice
-  while that flow is its head, and the pushouts of the class fall on it
-  (design review R31). The four ``loss_ratio`` lines of the regression that
-  check the share miss it by 195 % to 409 % (``min loss_ratio 1`` 279.4 %
-  with 678 discards, ``min loss_ratio 117`` 408.5 % with 950,
-  ``flows_max loss_ratio 3`` 195.1 % with 1,021, ``flows_max loss_ratio
-  110`` 313.1 % with 932), far beyond the chance spread of about
-  sqrt((1 - q) / d) for a flow whose removals are pushed out with
-  probability q after d discards. They are listed in
-  ``dv/tests/cases/known_failures.txt``. ``make loss`` has not been run on
-  the head-packet key, so its grid lines are listed with the verdicts of the
-  earlier key of the oldest buffered admission, and the grid figures in the
-  README are those of that key.
+* Each flow's share of its class's discards misses its rate share. The EDD
+  key is the due time of the head packet of the class, as the requirements
+  ask. Every removal of a class, transmit or pushout, takes its SCFQ head, so
+  a flow's removals follow its weight and nothing pulls its queue length back
+  toward any level. Whether a removal is a transmit or a pushout depends on
+  the age of the head packet. A flow whose head is young loses the EDD choice
+  for its class, and the pushouts of the class fall on it (design review
+  R31). The four ``loss_ratio`` lines of the regression that check the share
+  miss it by 195.6 % to 406.4 % (``min loss_ratio 1`` 282.2 % with 683
+  discards, ``min loss_ratio 117`` 406.4 % with 946, ``flows_max loss_ratio
+  3`` 195.6 % with 1,023, ``flows_max loss_ratio 110`` 310.9 % with 927), and
+  they are listed in ``dv/tests/cases/known_failures.txt``.
+
+  A longer window does not bring the share within 5 %. ``make loss-share``
+  runs the first and third lines to 256,000 high-priority discards. The worst
+  share error at 4,000, 16,000, 64,000 and 256,000 of them is 282.2 %,
+  116.8 %, 112.8 % and 40.2 % on ``min``, and 195.6 %, 192.2 %, 202.9 % and
+  96.0 % on ``flows_max``. Chance alone gives about sqrt((1 - q) / d) for a
+  flow whose removals are pushed out with probability q after d discards, and
+  for the worst flow this falls from 3.1 % to 0.35 % and from 2.6 % to
+  0.53 % over the same range. In those two runs every flow's removals are
+  within 0.3 % of its arrivals, and in all 36 flows the pushed-out packets
+  are younger than the transmitted ones, at 0.47 of their mean age. In the
+  low-loss-priority classes, where 41 % to 90 % of the removals are
+  pushouts, the slowest flow of each class has the oldest head and misses by
+  -32 % to -49 %, and the fastest by +11 % to +13 %, at every window length.
+  In the high-loss-priority classes, where 4 % to 19 % of the removals are
+  pushouts, the error follows the queue lengths as they wander.
+* ``min loss_ratio 117`` (target 32, mix 1) run to 64,000 high-priority
+  discards reaches a loss ratio of 27.79, with 10,361 fallback discards. The
+  regression's window of 4,000 discards meets the ratio, and the longer run
+  was made once, from a list outside the repository, and not looked into.
 * With 4 delay classes the loss rates of the classes of one loss priority
   spread by 16.1 % (target 8) and 13.8 % (target 128) at mix 0.3, where the
   ratio target is unreachable. The measurement window then closes within

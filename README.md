@@ -115,6 +115,7 @@ You run every flow from the root of the repository with make.
 | `make long` | the acceptance runs of the exact schedule, 20 seeds with resets under traffic and 10 more without, and the runs of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds, which put the flow and cell counts at opposite ends (outside CI) |
 | `make walker-seeds` | `walker_contention` on the seed ranges of `dv/tests/cases/walker_seeds.txt`, 1,000 seeds at the minimum build and 100 at the default build (outside CI, `WALKER_SEEDS_MAX` limits the seeds per build) |
 | `make loss` | the loss-ratio grid at two-to-one overload, 2 and 4 delay classes (outside CI) |
+| `make loss-share` | two `loss_ratio` lines to 256,000 high-priority discards, with the flow-share error at every doubling of the window (outside CI) |
 | `make synth` | ASAP7 synthesis and timing of the default build with the OpenROAD flow, one row per unit (outside CI) |
 | `make gate` | the minimum build's netlist from `make synth BUILD=min` in Icarus with the platform's cell models, from X (outside CI) |
 | `make pnr UNIT=sqm_edd` | layout of one unit with the OpenROAD flow on ASAP7, checked for routing, DRC and timing at both corners (outside CI, see `pnr/README.md`) |

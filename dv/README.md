@@ -85,6 +85,7 @@ The run was counted as a failure, and the script exited with status 1.
 |---|---|---|
 | `make long` | `dv/tests/cases/long.txt`, `dv/tests/cases/params.txt` | 7,200 s |
 | `make loss` | `dv/tests/cases/loss_grid.txt` | 7,200 s |
+| `make loss-share` | `dv/tests/cases/loss_share_ladder.txt` | 3,600 s |
 | `make walker-seeds` | `walker_contention` on the seed ranges of `dv/tests/cases/walker_seeds.txt` | 3,600 s |
 
 `long.txt` holds 20 acceptance seeds of `reset` at the default size, with
