@@ -280,6 +280,15 @@ overload, so a point at or above that bound is reported as `unreachable` and
 its ratio does not fail the run. Each run prints one `LOSS` line, and a
 point outside a limit of the first three rows ends with one miss for each.
 
+The run also prints, for every flow, its transmits and pushouts in the
+window, the fraction of its removals that were pushouts with the chance error
+sqrt((1 - q) / d) of its share, the mean age of its transmitted and pushed-out
+packets from the enqueue transfer to the output transfer, and the mean number
+of packets that it held. At 500 high-priority pushouts and at every doubling
+after, it prints the worst share error so far, so that one long run
+(`make loss-share`) shows whether the error shrinks with the window. These
+figures report only and fail nothing.
+
 ## Unit tests
 
 `make test` also runs the unit testbenches of `UNIT_TESTS` in the `Makefile`.
