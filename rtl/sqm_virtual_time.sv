@@ -210,8 +210,8 @@ module sqm_virtual_time
   // Choose the base, and compare the stamp with every later value of V before the insert:
   // the pushout of its own slot, or the head of its class that the slot of the insert removes.
   // Both sums are compared, so that the base choice selects a compare result.
-  // The previous finish is taken only within V's own bucket: one bucket width ahead of V but in
-  // the next bucket, its stamp could wrap a zone onto a bucket ahead of V.
+  // The previous finish is taken only within V's own bucket, because from the next bucket its
+  // stamp could wrap a zone onto a bucket ahead of V.
   always_comb begin
     finish_t span_mask;
     logic    from_prev;
