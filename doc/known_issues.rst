@@ -8,18 +8,18 @@ Design
 ------
 
 * Timing is not closed. ``make synth`` of the default build finishes, but
-  the block misses 2,604 ps at the slow corner by 1,598.6 ps, and the
-  minimum build by 1,021.6 ps on older RTL (see Timing in the README and
+  the block misses 2,604 ps at the slow corner by 1,582.9 ps, and the
+  minimum build by 1,103.0 ps (see Timing in the README and
   ``syn/README.md``). The failing paths fall into these groups:
 
   * From ``o_init_done`` of ``sqm_queue_mem`` through ``sqm_departure_fetch``,
     a head window, ``sqm_departure_apply`` and ``sqm_walker`` in one cycle,
-    into the entries of another head window (-1,598.6 ps), the EDD keys
-    (-1,554.2 ps), the calendar planes (-1,065.1 ps, nearly every calendar
-    endpoint), the walker (-245.7 ps) and one register of the queue memory
-    (-127.6 ps).
+    into the EDD keys after the placement of another head window
+    (-1,582.9 ps), the entries of that window (-1,544.4 ps), the calendar
+    planes (-1,026.1 ps, nearly every calendar endpoint), the walker
+    (-229.4 ps) and one register of the queue memory (-69.4 ps).
   * From ``i_rst_n``, which ``sqm_regs`` uses in ``o_prdata``, ``o_pready``
-    and ``o_pslverr`` without a register (-353.0 ps).
+    and ``o_pslverr`` without a register (-286.1 ps).
 
   Two parts of the slot loop are also known to exceed one compare level per
   cycle. When a pushed-out head has no next packet and its flow gets an
@@ -66,12 +66,17 @@ Design
   discards reaches a loss ratio of 27.79, with 10,361 fallback discards. The
   regression's window of 4,000 discards meets the ratio, and the longer run
   was made once, from a list outside the repository, and not looked into.
+* At target 128 and mix 1 the loss ratio of ``make loss`` stops at 42.38
+  (2 delay classes) and 90.92 (4 delay classes). With the head-packet key the
+  low classes drain, and the discards fall back to high priority (design
+  review R31). Every other reachable point of the grid meets the ratio.
 * With 4 delay classes the loss rates of the classes of one loss priority
-  spread by 16.1 % (target 8) and 13.8 % (target 128) at mix 0.3, where the
+  spread by 15.8 % (target 8) and 13.8 % (target 128) at mix 0.3, where the
   ratio target is unreachable. The measurement window then closes within
   about one load-meter interval, while the deficits follow meters that
-  average about four intervals. Every other point of ``make loss`` is within
-  5.1 %.
+  average about four intervals. At target 128 and mix 3 they spread by
+  16.4 %, which has not been looked into. Every other point of ``make loss``
+  is within 8.9 %.
 * The discard counter stays within -max(LW, 1.0) to LW. For a loss weight
   below 1.0 it can reach below -LW (down to -1.0), so the requirement's
   invariant (within one loss weight of zero) holds only for LW of 1.0 or more.
@@ -150,9 +155,8 @@ Verification
   when the walker lists nothing. The regression no longer reaches either
   since stamps are raised to V, and no directed test aims at them, so the
   file has 88.9 % of its lines covered.
-* ``make loss``, ``make long``, ``make walker-seeds``, ``make gate`` and
-  ``make synth BUILD=min`` have not been run on the RTL with raised stamps and
-  the head-packet key.
+* ``make long`` has not been run in full on the RTL with raised stamps, the
+  head-packet key and the class hold (see the README).
 
 Sign-off
 --------

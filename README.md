@@ -182,12 +182,12 @@ the RTL of each layout.
 | A flow-table access every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles (30 reads and 30 writes), 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
 | Share of the transmitted bytes of a backlogged flow whose inverse weight is written from 256 to 1,024 and then to 128, against its weight share among four flows | 0.3540, 0.1203 and 0.5217 against 0.3529, 0.1200 and 0.5217 (default), 0.3534, 0.1205 and 0.5213 (minimum), and every stamp takes the new weight from slot j + 2 on | `make test` (`weight_backlog`) |
 | Weight write to a flow whose packets wait behind 8, 12 or 16 flows of its class, placed in every slot from before the walker fetches it to after its first restamp, and 40 writes under random traffic at 105 % load | every stamp matches the model, both builds | `make test` (`weight_unfetched`) |
-| Walker under contention, every class with many flows a bucket or more apart, 300 % load of 64-byte packets, frequent MAC stalls and pushouts, 20,000 packets a seed, where the target is that all 1,000 seeds of the minimum build and all 100 of the default build pass | on the RTL of this repository, 1,000 of 1,000 seeds (1001 to 2000) pass at the minimum build and 100 of 100 (1001 to 1100) at the default build | `make walker-seeds` |
+| Walker under contention, every class with many flows a bucket or more apart, 300 % load of 64-byte packets, frequent MAC stalls and pushouts, 20,000 packets a seed, where the target is that all 1,000 seeds of the minimum build and all 100 of the default build pass | on the RTL of `b5b26c3`, 1,000 of 1,000 seeds (1001 to 2000) pass at the minimum build and 100 of 100 (1001 to 1100) at the default build | `make walker-seeds` |
 | Calendar search returns the earliest set bucket half in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 steps, and 24 steps with a one-cycle reset | `make formal` |
 | Handle conservation and per-flow order at 128 cells in a narrowed environment (two flows in two classes, 64- and 9,216-byte packets, a descriptor every cycle, MAC stalled until the 8 transmit credits are spent, first five transfers and first 125 cycles fixed) | bounded proof, 44 steps (to cycle 168). Its cover run reaches a restart by pushout and a pushout in the slot after a departure at step 35, a departure in the slot after a pushout at step 37, and a pushout and a full discard at the discard port at step 38, and none of them earlier | `make formal-deep` (`conservation_narrow_deep`, `conservation_narrow_cover_deep`) |
 | Every class that holds a visible flow has its head in its window (`a_head_present`), smallest size, two flows | bounded proof, 34 steps (60 steps in `make formal-deep`) | `make formal` |
-| Gate-level test: the minimum build's netlist (452,338 cells and 17 RAM black boxes from `make synth BUILD=min` on the RTL of `f159258`, with the behavioural RAM model `dv/gate/sqm_gate_ram.sv`), started from X in Icarus | passes: every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives, 2,340 cycles | `make gate` |
+| Gate-level test: the minimum build's netlist (471,676 cells and 15 RAM black boxes from `make synth BUILD=min` on the RTL of `b5b26c3`, with the behavioural RAM model `dv/gate/sqm_gate_ram.sv`), started from X in Icarus | passes: every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives, 2,340 cycles | `make gate` |
 | Corner cases of the requirements, one directed test each: a finish time in the other zone while the current zone holds a flow, a class that restarts while a pushout is in flight, departures and pushouts back to back on one class, as when both would take one packet, a low-priority discard due with no low-priority packet buffered, a jumbo frame at the full mark, due-time wrap, and resets under traffic with an access in the first cycle after each | every run passes, and every cover point of these events is hit (`cp_zone_flip`, `cp_restart_by_pushout`, `cp_departure_after_pushout`, `cp_threshold_without_low`, `cp_fallback_discard`, `cp_jumbo_at_full_mark`, `cp_due_wrap`, `cp_reset_with_packets`) | `make test` (`zone_other` of the departure unit test, `pushout_restart`, `same_packet`, `no_low_packet`, `full_mark_jumbo`, `due_wrap`, `reset`, `reset_first_cycle`), `make coverage` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types | every value and access type as the header gives, both builds | `make test` (`register_header`) |
 | Line and branch coverage, cover points, mutants | 99.6 % of lines (529 of 531), 99.5 % of branches (773 of 777), 39 of 40 cover points (`cp_search_clear_race` missed, see `doc/known_issues.rst`). 28 of 30 mutants killed and 2 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
@@ -195,22 +195,24 @@ the RTL of each layout.
 
 ### Timing
 
-`make synth` ran on the RTL of this repository and `make synth BUILD=min`
-on the older RTL of `f159258` (WC corner, 2,604 ps). `syn/README.md` gives the figures of every unit and
-the worst path of each failing group.
+`make synth` and `make synth BUILD=min` ran on the RTL of `b5b26c3`, which
+differs from this repository's only in a comment (WC corner, 2,604 ps).
+`syn/README.md` gives the figures of every unit and the worst path of each
+failing group.
 
 | Build | Cells | Worst setup slack | Failing endpoints | Worst hold slack | Target |
 |---|---|---|---|---|---|
-| default | 1,816,461 and 15 RAMs | -1,598.6 ps | 163,751 of 176,732 | +49.4 ps | `make synth` |
-| minimum | 452,338 and 17 RAMs | -1,021.6 ps | 13,170 of 39,950 | +47.9 ps | `make synth BUILD=min` |
+| default | 1,823,173 and 15 RAMs | -1,582.9 ps | 163,750 of 176,820 | +49.4 ps | `make synth` |
+| minimum | 471,676 and 15 RAMs | -1,103.0 ps | 19,596 of 41,735 | +49.5 ps | `make synth BUILD=min` |
 
 The block misses timing. Every failing register path starts at `o_init_done`
 of `sqm_queue_mem` and runs through `sqm_departure_fetch`, a head window,
-`sqm_departure_apply` and `sqm_walker` in one cycle, and ends in another head
-window (-1,598.6 ps), in `sqm_edd` (-1,554.2 ps), in the calendar
-(-1,065.1 ps), in the walker (-245.7 ps) or in the queue memory
-(-127.6 ps). The output paths start at `i_rst_n`, which `sqm_regs` uses in
-its APB outputs without a register (-353.0 ps).
+`sqm_departure_apply` and `sqm_walker` in one cycle, and ends in the EDD
+keys after the placement of another head window (-1,582.9 ps), in that head
+window (-1,544.4 ps), in the calendar (-1,026.1 ps), in the walker
+(-229.4 ps) or in the queue memory (-69.4 ps). The output paths start at
+`i_rst_n`, which `sqm_regs` uses in its APB outputs without a register
+(-286.1 ps).
 
 The block is far larger than the 40,000 cells that the flow lays out whole,
 so `make pnr` takes it unit by unit, with `sqm_calendar` and
@@ -243,66 +245,66 @@ the largest relative error of a flow's share of its class's pushouts against
 its share of the offered packets, over the flows with 200 pushouts or more.
 The requirement allows 5 %, 10 % and 5 %.
 
-The grid below is one run of `make loss` on the RTL of `866244d`. A figure
+The grid below is one run of `make loss` on the RTL of `b5b26c3`. A figure
 marked miss is outside the requirement, and a loss ratio with a bound lies at
 a point where the target is unreachable.
 
 | Delay classes | Target | Mix | Loss ratio | Class spread | Worst flow share error (its discards) |
 |---|---|---|---|---|---|
-| 2 | 8 | 3.0 | 8.01 | 1.1 % | 11.6 % (432) miss |
-| 2 | 8 | 2.0 | 7.98 | 0.7 % | 8.5 % (222) miss |
-| 2 | 8 | 1.4 | 7.96 | 2.3 % | 9.2 % (439) miss |
-| 2 | 8 | 1.0 | 8.18 | 2.5 % | 11.4 % (353) miss |
-| 2 | 8 | 0.8 | 7.95 | 3.6 % | 7.3 % (399) miss |
-| 2 | 8 | 0.5 | 4.09 (bound 4.00) | 2.8 % | 4.1 % (356) |
-| 2 | 8 | 0.3 | 2.84 (bound 2.86) | 0.5 % | 5.4 % (360) miss |
-| 2 | 32 | 3.0 | 31.96 | 0.2 % | 7.8 % (401) miss |
-| 2 | 32 | 2.0 | 32.10 | 0.1 % | 3.8 % (363) |
-| 2 | 32 | 1.4 | 32.14 | 0.9 % | 7.4 % (407) miss |
-| 2 | 32 | 1.0 | 31.81 | 0.2 % | 3.9 % (393) |
-| 2 | 32 | 0.8 | 10.40 (bound 10.00) | 0.9 % | 7.5 % (362) miss |
-| 2 | 32 | 0.5 | 4.01 (bound 4.00) | 3.5 % | 2.9 % (364) |
-| 2 | 32 | 0.3 | 2.86 (bound 2.86) | 4.2 % | 7.8 % (373) miss |
-| 2 | 128 | 3.0 | 128.05 | 0.1 % | 12.2 % (427) miss |
-| 2 | 128 | 2.0 | 127.98 | 0.1 % | 5.1 % (397) miss |
-| 2 | 128 | 1.4 | 128.12 | 0.1 % | 3.5 % (370) |
-| 2 | 128 | 1.0 | 128.04 | 0.1 % | 5.6 % (358) miss |
-| 2 | 128 | 0.8 | 10.35 (bound 10.00) | 2.0 % | 8.4 % (201) miss |
-| 2 | 128 | 0.5 | 4.04 (bound 4.00) | 1.5 % | 10.7 % (410) miss |
-| 2 | 128 | 0.3 | 2.90 (bound 2.86) | 2.1 % | 7.5 % (388) miss |
-| 4 | 8 | 3.0 | 7.98 | 3.8 % | 10.8 % (401) miss |
-| 4 | 8 | 2.0 | 8.04 | 3.1 % | 17.6 % (202) miss |
-| 4 | 8 | 1.4 | 8.03 | 4.1 % | 7.3 % (240) miss |
-| 4 | 8 | 1.0 | 7.97 | 4.9 % | 6.3 % (205) miss |
-| 4 | 8 | 0.8 | 7.87 | 5.1 % | 8.6 % (204) miss |
-| 4 | 8 | 0.5 | 4.00 (bound 4.00) | 4.6 % | 18.3 % (204) miss |
-| 4 | 8 | 0.3 | 2.93 (bound 2.86) | 16.1 % miss | 9.8 % (468) miss |
-| 4 | 32 | 3.0 | 32.02 | 0.4 % | 5.4 % (220) miss |
-| 4 | 32 | 2.0 | 31.95 | 1.5 % | 3.7 % (234) |
-| 4 | 32 | 1.4 | 31.84 | 0.8 % | 5.9 % (357) miss |
-| 4 | 32 | 1.0 | 32.12 | 1.5 % | 7.7 % (215) miss |
-| 4 | 32 | 0.8 | 10.09 (bound 10.00) | 1.3 % | 8.3 % (361) miss |
-| 4 | 32 | 0.5 | 3.94 (bound 4.00) | 3.3 % | 8.5 % (229) miss |
-| 4 | 32 | 0.3 | 2.96 (bound 2.86) | 4.5 % | 12.6 % (212) miss |
-| 4 | 128 | 3.0 | 128.00 | 0.2 % | 7.1 % (246) miss |
-| 4 | 128 | 2.0 | 127.85 | 0.1 % | 2.9 % (229) |
-| 4 | 128 | 1.4 | 127.85 | 0.4 % | 6.7 % (365) miss |
-| 4 | 128 | 1.0 | 127.96 | 1.2 % | 4.7 % (220) |
-| 4 | 128 | 0.8 | 10.09 (bound 10.00) | 5.1 % | 6.3 % (213) miss |
-| 4 | 128 | 0.5 | 4.00 (bound 4.00) | 4.2 % | 6.5 % (356) miss |
-| 4 | 128 | 0.3 | 2.85 (bound 2.86) | 13.8 % miss | 8.7 % (222) miss |
+| 2 | 8 | 3.0 | 8.01 | 1.1 % | 350.6 % (1,721) miss |
+| 2 | 8 | 2.0 | 7.98 | 0.7 % | 179.3 % (1,051) miss |
+| 2 | 8 | 1.4 | 7.96 | 2.3 % | 191.9 % (1,109) miss |
+| 2 | 8 | 1.0 | 8.18 | 2.5 % | 80.1 % (696) miss |
+| 2 | 8 | 0.8 | 7.91 | 3.8 % | 438.6 % (2,006) miss |
+| 2 | 8 | 0.5 | 4.09 (bound 4.00) | 2.9 % | 298.8 % (767) miss |
+| 2 | 8 | 0.3 | 2.84 (bound 2.86) | 0.5 % | 111.3 % (804) miss |
+| 2 | 32 | 3.0 | 31.96 | 0.2 % | 146.8 % (918) miss |
+| 2 | 32 | 2.0 | 32.10 | 0.4 % | 216.6 % (1,195) miss |
+| 2 | 32 | 1.4 | 32.14 | 1.0 % | 81.4 % (688) miss |
+| 2 | 32 | 1.0 | 31.81 | 0.7 % | 406.4 % (946) miss |
+| 2 | 32 | 0.8 | 10.40 (bound 10.00) | 0.9 % | 130.5 % (902) miss |
+| 2 | 32 | 0.5 | 4.01 (bound 4.00) | 3.6 % | 285.6 % (692) miss |
+| 2 | 32 | 0.3 | 2.86 (bound 2.86) | 4.2 % | 123.3 % (903) miss |
+| 2 | 128 | 3.0 | 128.05 | 0.9 % | 117.2 % (1,639) miss |
+| 2 | 128 | 2.0 | 127.98 | 1.3 % | 212.5 % (1,181) miss |
+| 2 | 128 | 1.4 | 128.12 | 0.3 % | 79.6 % (344) miss |
+| 2 | 128 | 1.0 | 42.38 miss | 6.7 % | 154.0 % (937) miss |
+| 2 | 128 | 0.8 | 9.50 (bound 10.00) | 3.5 % | 131.9 % (832) miss |
+| 2 | 128 | 0.5 | 4.04 (bound 4.00) | 1.3 % | 245.2 % (1,278) miss |
+| 2 | 128 | 0.3 | 2.90 (bound 2.86) | 2.1 % | 174.3 % (509) miss |
+| 4 | 8 | 3.0 | 7.98 | 3.8 % | 158.3 % (837) miss |
+| 4 | 8 | 2.0 | 8.04 | 3.1 % | 437.5 % (592) miss |
+| 4 | 8 | 1.4 | 8.03 | 4.1 % | 459.8 % (883) miss |
+| 4 | 8 | 1.0 | 7.97 | 5.5 % | 476.6 % (956) miss |
+| 4 | 8 | 0.8 | 7.87 | 5.1 % | 179.2 % (623) miss |
+| 4 | 8 | 0.5 | 4.00 (bound 4.00) | 4.2 % | 317.8 % (666) miss |
+| 4 | 8 | 0.3 | 2.93 (bound 2.86) | 15.8 % miss | 202.9 % (641) miss |
+| 4 | 32 | 3.0 | 32.02 | 0.5 % | 75.8 % (2,695) miss |
+| 4 | 32 | 2.0 | 31.95 | 3.9 % | 310.9 % (927) miss |
+| 4 | 32 | 1.4 | 31.84 | 2.3 % | 191.7 % (498) miss |
+| 4 | 32 | 1.0 | 31.80 | 2.8 % | 82.9 % (427) miss |
+| 4 | 32 | 0.8 | 10.09 (bound 10.00) | 1.3 % | 155.5 % (269) miss |
+| 4 | 32 | 0.5 | 3.94 (bound 4.00) | 3.3 % | 192.0 % (330) miss |
+| 4 | 32 | 0.3 | 2.96 (bound 2.86) | 4.5 % | 198.0 % (447) miss |
+| 4 | 128 | 3.0 | 128.00 | 16.4 % miss | 51.5 % (1,395) miss |
+| 4 | 128 | 2.0 | 127.85 | 8.9 % | 222.3 % (728) miss |
+| 4 | 128 | 1.4 | 127.85 | 4.1 % | 227.6 % (748) miss |
+| 4 | 128 | 1.0 | 90.92 miss | 3.3 % | 284.0 % (430) miss |
+| 4 | 128 | 0.8 | 10.09 (bound 10.00) | 5.1 % | 170.2 % (595) miss |
+| 4 | 128 | 0.5 | 4.00 (bound 4.00) | 4.5 % | 270.8 % (590) miss |
+| 4 | 128 | 0.3 | 2.85 (bound 2.86) | 13.8 % miss | 155.8 % (463) miss |
 
-Every reachable point meets the loss ratio, including target 128 at mix 1
-(128.04 with 2 delay classes and 127.96 with 4). The class spread is within
-10 % everywhere except at mix 0.3 with 4 delay classes and targets 8 and 128,
-points where the target is unreachable. The flow share error meets 5 % at 8
-of the 42 points and reaches 18.3 % at the worst. The regression runs two
-points with every check, `min loss_ratio 117` and `flows_max loss_ratio 110`,
-which pass, and two more at target 8 and mix 1.4 that miss the flow share
-(6.4 % and 5.4 %). At every load that was checked, `LOSS_WEIGHT` equalled the
-reference model's value and lay within 2^-10 of the formula in double
-precision. The cause of the flow share misses is given in
-`doc/known_issues.rst`.
+Every reachable point meets the loss ratio except target 128 at mix 1, which
+stops at 42.38 with 2 delay classes and 90.92 with 4, because the low classes
+drain and the discards fall back to high priority (design review R31). The
+class spread is within 10 % except at mix 0.3 with 4 delay classes and
+targets 8 and 128, where the target is unreachable, and at target 128 and
+mix 3 with 4 delay classes (16.4 %). The flow share error misses 5 % at every
+point, by 51.5 % to 476.6 %. At all 939 loads that were checked,
+`LOSS_WEIGHT` equalled the reference model's value and lay within 2^-10 of
+the formula in double precision (at most 1.53e-05 from it). Every point of
+the grid is listed in `dv/tests/cases/known_failures.txt` with its verdict,
+and the cause of the misses is given in `doc/known_issues.rst`.
 
 ## Known issues
 

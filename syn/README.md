@@ -52,68 +52,65 @@ the worst path into each output port to the unit where it starts.
 
 ## Results
 
-`make synth` and `make synth BUILD=min` on the RTL of `f159258`, WC corner,
-2,604 ps, with other jobs on the machine. The RTL of this repository raises
-the stamps of new flows and keys EDD on the head packet. `make synth` on it
-gives 1,816,461 cells and 15 RAM black boxes, -1,598.6 ps of worst setup
-slack on 163,751 of 176,732 endpoints and +49.4 ps of hold slack, with the
-same groups of failing paths (head windows -1,598.6 ps, `sqm_edd`
--1,554.2 ps, calendar -1,065.1 ps, walker -245.7 ps, queue memory
--127.6 ps, outputs -353.0 ps). The tables below are those of `f159258`.
+`make synth` and `make synth BUILD=min` on the RTL of `b5b26c3`, WC corner,
+2,604 ps, with other jobs on the machine. The RTL of this repository differs
+from it only in a comment.
 
 | Figure | Default build | Minimum build (`make synth BUILD=min`) |
 |---|---|---|
-| cells | 1,770,179 and 17 RAM black boxes | 452,338 and 17 RAM black boxes |
-| cell area | 225,636.1 um2 | 57,299.4 um2 |
-| worst setup slack | -1,566.5 ps | -1,021.6 ps |
-| failing setup endpoints | 159,408 of 173,514 | 13,170 of 39,950 (11,952 in the head windows, 1,204 in the calendar, 4 in `sqm_edd`, 10 output ports) |
-| failing output ports | 37 | 10 (-1.4 ps) |
-| worst hold slack | 48.3 ps | 47.9 ps |
-| synthesis time | 29 min 35 s (1,744 s of CPU time) | 9 min 44 s (573 s of CPU time) |
-| timing step | 4 min 44 s | 65 s |
+| cells | 1,823,173 and 15 RAM black boxes | 471,676 and 15 RAM black boxes |
+| cell area | 232,097.8 um2 | 60,168.5 um2 |
+| worst setup slack | -1,582.9 ps | -1,103.0 ps |
+| failing setup endpoints | 163,750 of 176,820 | 19,596 of 41,735 (14,000 in the head windows, 5,434 in the calendar, 128 in `sqm_edd`, 34 output ports) |
+| failing output ports | 37 (-286.1 ps) | 34 (-60.1 ps) |
+| worst hold slack | 49.4 ps | 49.5 ps |
+| synthesis time | 13 min 24 s (742 s of CPU time) | 4 min 47 s (260 s of CPU time) |
+| timing step | 3 min 51 s | 54 s |
+
+The units of the default build:
 
 | Unit | Cells | Area (um2) | RAMs | Endpoints | Failing | Into regs | Reg to reg | To outputs |
 |---|---|---|---|---|---|---|---|---|
-| `sqm_admission` | 12,090 | 1,695.5 | 0 | 1,838 | 0 | 639.6 | 685.0 | - |
-| `sqm_calendar` | 1,250,559 | 159,850.0 | 0 | 135,546 | 135,454 | -1050.8 | -1050.8 | - |
-| `sqm_departure` | 557 | 85.3 | 0 | 127 | 0 | 938.7 | 1100.8 | - |
-| `sqm_departure_apply` | 11,056 | 1,224.7 | 0 | 488 | 0 | 635.5 | 635.5 | 956.6 |
-| `sqm_departure_fetch` | 7,461 | 918.7 | 0 | 624 | 0 | 651.8 | 651.8 | - |
-| `sqm_departure_heads` | 8,267 | 797.3 | 0 | 0 | 0 | - | - | - |
-| `sqm_departure_refresh` | 9,216 | 1,140.3 | 0 | 487 | 0 | 93.8 | 93.8 | - |
-| `sqm_departure_tx` | 2,439 | 345.8 | 0 | 478 | 0 | 841.7 | 1469.4 | 1194.0 |
-| `sqm_due_queue` | 6,076 | 844.6 | 2 | 1,135 | 0 | 708.4 | 1278.8 | - |
-| `sqm_edd` | 5,850 | 727.6 | 0 | 256 | 8 | -1345.6 | -1345.6 | - |
-| `sqm_head_window` | 396,424 | 50,065.2 | 0 | 24,144 | 23,904 | -1566.5 | -1566.5 | - |
-| `sqm_loss_calib` | 26,092 | 3,542.8 | 0 | 3,099 | 0 | 594.5 | 594.5 | - |
-| `sqm_pushout` | 3,227 | 463.6 | 0 | 615 | 0 | 759.2 | 1370.1 | 1165.5 |
-| `sqm_queue_mem` | 3,955 | 515.2 | 15 | 1,450 | 1 | -127.1 | -127.1 | 1255.5 |
-| `sqm_regs` | 14,905 | 1,958.8 | 0 | 1,922 | 0 | 102.1 | 681.8 | 1206.5 |
-| `sqm_virtual_time` | 7,427 | 931.8 | 0 | 732 | 0 | 546.8 | 546.8 | - |
-| `sqm_walker` | 4,410 | 510.0 | 0 | 431 | 4 | -268.0 | -268.0 | - |
-| `sqm_top` | 168 | 18.9 | 0 | 0 | 0 | - | - | - |
-| `outputs` | 0 | 0.0 | 0 | 142 | 37 | -345.3 | 956.6 | -345.3 |
+| `sqm_admission` | 12,148 | 1,695.0 | 0 | 1,838 | 0 | 625.7 | 625.7 | - |
+| `sqm_calendar` | 1,250,196 | 159,893.6 | 0 | 135,546 | 135,454 | -1026.1 | -1026.1 | - |
+| `sqm_departure` | 557 | 85.3 | 0 | 127 | 0 | 884.8 | 884.8 | - |
+| `sqm_departure_apply` | 11,573 | 1,262.9 | 0 | 489 | 0 | 810.6 | 810.6 | 1001.6 |
+| `sqm_departure_fetch` | 7,304 | 907.9 | 0 | 624 | 0 | 750.4 | 750.4 | - |
+| `sqm_departure_heads` | 9,883 | 972.0 | 0 | 0 | 0 | - | - | - |
+| `sqm_departure_refresh` | 9,057 | 1,132.0 | 0 | 487 | 0 | 145.3 | 145.3 | - |
+| `sqm_departure_tx` | 2,439 | 345.8 | 0 | 478 | 0 | 859.3 | 1507.6 | 1194.0 |
+| `sqm_edd` | 10,257 | 1,224.4 | 0 | 264 | 256 | -1582.9 | -1582.9 | - |
+| `sqm_head_window` | 447,672 | 56,396.8 | 0 | 28,240 | 28,000 | -1544.4 | -1544.4 | - |
+| `sqm_loss_calib` | 25,701 | 3,500.1 | 0 | 3,099 | 0 | 463.1 | 463.1 | - |
+| `sqm_pushout` | 3,227 | 463.6 | 0 | 615 | 0 | 776.9 | 1429.6 | 1165.5 |
+| `sqm_queue_mem` | 4,333 | 566.0 | 15 | 1,578 | 1 | -69.4 | -69.4 | 1244.3 |
+| `sqm_regs` | 14,762 | 1,949.0 | 0 | 1,954 | 0 | 149.5 | 812.1 | 1241.7 |
+| `sqm_virtual_time` | 9,435 | 1,175.1 | 0 | 908 | 0 | 653.1 | 653.1 | - |
+| `sqm_walker` | 4,538 | 519.3 | 0 | 431 | 2 | -229.4 | -229.4 | - |
+| `sqm_top` | 91 | 9.0 | 0 | 0 | 0 | - | - | - |
+| `outputs` | 0 | 0.0 | 0 | 142 | 37 | -286.1 | 1001.6 | -286.1 |
 
 The failing endpoints of the default build fall in six groups. The table
 gives the worst path into each.
 
 | Endpoints | Worst slack | Start point | End point | Units crossed |
 |---|---|---|---|---|
-| 23,904 in the head windows | -1,566.5 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/g_window[0].u_window/g_entry[7].u_entry/o_entry[62]` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_walker`, `sqm_head_window` |
-| 8 in `sqm_edd` | -1,345.6 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/u_edd/o_head_valid[0]` | as above, then `sqm_edd` |
-| 135,454 in the calendar | -1,050.8 | `u_queue_mem/o_init_done` register | `u_calendar/g_plane[0].u_plane/o_block_word[11]` | as above up to `sqm_walker`, then `sqm_calendar` |
-| 4 in `sqm_walker` | -268.0 | `u_queue_mem/o_init_done` register | `u_departure/u_walker/ins_r[0][98]` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_walker` |
-| 1 in `sqm_queue_mem` | -127.1 | `u_queue_mem/o_init_done` register | `u_queue_mem/u_last.forward_r` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_queue_mem` |
-| 37 output ports | -345.3 | `i_rst_n` | `o_prdata[31]` | `sqm_regs` |
+| 256 in `sqm_edd` | -1,582.9 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/u_edd/key_r[76]` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_walker`, `sqm_head_window`, `sqm_edd` |
+| 28,000 in the head windows | -1,544.4 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/g_window[0].u_window/g_entry[7].u_entry/o_entry[90]` | as above up to the second `sqm_head_window` |
+| 135,454 in the calendar | -1,026.1 | `u_queue_mem/o_init_done` register | `u_calendar/g_plane[0].u_plane/o_block_word[11]` | as above up to `sqm_walker`, then `sqm_calendar` |
+| 2 in `sqm_walker` | -229.4 | `u_queue_mem/o_init_done` register | `u_departure/u_walker/ins_r[0][98]` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_walker` |
+| 1 in `sqm_queue_mem` | -69.4 | `u_queue_mem/o_init_done` register | `u_queue_mem/u_last.forward_r` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_queue_mem` |
+| 37 output ports | -286.1 | `i_rst_n` | `o_prdata[30]` | `sqm_regs` |
 
 The first five are register-to-register paths through several units in one
 cycle. The worst leaves `o_init_done` and passes `sqm_departure_fetch`, one
-head window, `sqm_departure_apply` and `sqm_walker` before the insert logic
-of another head window. The other four share its first part. The output
-paths start at `i_rst_n`, which `sqm_regs` uses combinationally in
-`o_prdata`, `o_pready` and `o_pslverr`, and have only 20 % of the period
-between the two port delays. The report names the worst three endpoints of
-each unit only, so the other endpoints of a group were not traced.
+head window, `sqm_departure_apply`, `sqm_walker` and the insert placement of
+another head window before the 4:1 select of its EDD key. The other four
+share its first part. The output paths start at `i_rst_n`, which `sqm_regs`
+uses combinationally in `o_prdata`, `o_pready` and `o_pslverr`, and have
+only 20 % of the period between the two port delays. The report names the
+worst three endpoints of each unit only, so the other endpoints of a group
+were not traced.
 
 Unit runs (`make synth UNIT=...`) took this synthesis CPU time on the RTL of
 `df737e5` (`sqm_head_window` on that of `3c06ae8`):
