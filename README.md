@@ -161,14 +161,13 @@ no two-core run of it was made (see `doc/known_issues.rst`).
 ## Measured results
 
 Each figure names the make target that measured it, and all were run on
-this machine. The figures of `make test`, `make formal`, `make coverage`,
-`make mutants` and `make synth` of the default build were measured on the
-RTL of this repository. `make long`, `make walker-seeds`,
-`make synth BUILD=min` and `make gate` ran on the RTL of `f159258`, and
-`make loss` on that of `866244d`. Both are older than the raised stamps of
-new flows and the EDD key of the head packet, so those figures are not
-figures of this RTL and have not been measured again. `pnr/README.md` names
-the RTL of each layout.
+this machine. The figures of `make test`, `make formal`, `make coverage` and
+`make mutants` were measured on the RTL of this repository. `make synth`,
+`make synth BUILD=min`, `make gate`, `make walker-seeds` and `make loss` ran
+on the RTL of `b5b26c3`, which differs from it only in a comment. `make long`
+ran on the RTL of `f159258`, which is older than the raised stamps of new
+flows, the EDD key of the head packet and the class hold, and has not been
+run in full again. `pnr/README.md` names the RTL of each layout.
 
 | Result | Figure | Target |
 |---|---|---|

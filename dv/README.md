@@ -99,10 +99,10 @@ seeds of `make walker-seeds` per build.
 |---|---|---|
 | `make long` | all 20 acceptance seeds, all 10 further seeds and all 16 lines of `params.txt` pass with 0 mismatches, at 1,121 s to 3,126 s a seed on a shared machine (one run on seven jobs) | `f159258` |
 
-`f159258` is older than the raised stamps of new flows and the EDD key of
-the head packet, and `make long` has not been run on the RTL of this
-repository. The README gives the results of `make loss` and
-`make walker-seeds`, which were not run on it either.
+`f159258` is older than the raised stamps of new flows, the EDD key of the
+head packet and the class hold, and `make long` has not been run in full on
+the RTL of this repository. The README gives the results of `make loss` and
+`make walker-seeds`, which ran on the RTL of `b5b26c3`.
 
 ## Simulation speed
 
