@@ -43,6 +43,7 @@ result.
 | `sqm_edd` | defaults | 10,325 | 1,179.6 | 0 | 429.1 ps | 8.2 ps | pass | `fa406d5` |
 | `sqm_admission` | defaults | 13,676 | 1,825.8 | 145 left in the fourth iteration, stopped | -61.5 ps after global routing | 11.8 ps after global routing | fail | `1824725` |
 | `sqm_calendar` | `NUM_CLASSES=2 BUCKETS_PER_ZONE=256` | 22,460 | 2,931.9 | 1,375 after three iterations, stopped in the fourth | 432.4 ps after global routing | 23.2 ps after global routing | not run, the flow was stopped | `866244d` |
+| `sqm_virtual_time` | defaults | 10,783 | 1,279.3 | 0 | -381.4 ps | 16.6 ps | fail | `6ce908d` |
 | `sqm_head_window` | `DEPTH=4` | 28,034 | 4,298 after clock tree synthesis | not routed | -905.7 ps after clock tree synthesis | 0.03 ps after clock tree synthesis | not run, the flow was stopped | `866244d` |
 
 | Unit | Run time | Router peak |
@@ -50,6 +51,7 @@ result.
 | `sqm_pushout` | 29 minutes | about 1.5 GB |
 | `sqm_edd` | 28 minutes with `PNR_CORES=2`, 21 of them in detailed routing | 4.0 GB |
 | `sqm_admission` | 26 minutes for the first router iteration | 4.3 GB in the first two iterations |
+| `sqm_virtual_time` | 28 minutes with `PNR_CORES=2`, 18 of them in detailed routing | 3.6 GB |
 | `sqm_calendar` | 1 hour 55 minutes for the first three router iterations with `PNR_CORES=3` | 7.1 GB |
 
 `sqm_pushout` and `sqm_edd` pass. The worst setup path of `sqm_admission`
@@ -57,6 +59,13 @@ runs at the WC corner from the input `i_threshold` through the threshold
 compare to the output `o_discard_due` without a register, so only 20 % of
 the period is left between the two port delays. It missed by 49 ps to 76 ps
 at every stage from placement on, so routing alone will not close it.
+
+`sqm_virtual_time` is routed with no DRC violation, but its worst setup
+path runs at the WC corner from the input `i_step1_valid` to the output
+`o_zone_flip[0]` without a register (-381.4 ps), between two port delays of
+40 % of the period each. The flag is formed from the step-1 inputs in the
+same cycle, so routing alone cannot close it. `make synth
+UNIT=sqm_virtual_time` reports the same path (-532.1 ps).
 
 The router of `sqm_calendar` left 6,635, 1,503 and 1,375 violations after
 its first three iterations. Its worst setup path runs from
