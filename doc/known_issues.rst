@@ -161,9 +161,14 @@ Verification
 Sign-off
 --------
 
-* ``make pnr UNIT=sqm_edd`` was run again on the RTL with the head-packet
-  key and the class hold, and passes. The other layouts below are of the
-  older RTL that ``pnr/README.md`` names.
+* ``make pnr`` was run again on the RTL with the head-packet key and the
+  class hold for ``sqm_edd``, which passes, for ``sqm_head_window`` and for
+  ``sqm_virtual_time``. ``sqm_departure_apply`` and ``sqm_walker`` stop at
+  pin placement, because their ports carry whole window entries (6,809 and
+  2,731 pins) and the one layout configuration gives a die perimeter of
+  232.1 um and 151.9 um where 653.7 um and 262.2 um are needed. The layouts
+  of ``sqm_pushout``, ``sqm_admission`` and ``sqm_calendar`` are of the older
+  RTL that ``pnr/README.md`` names, and those units did not change since.
 * ``make pnr`` passes for ``sqm_pushout`` and ``sqm_edd`` only.
   ``sqm_admission`` misses setup by 61.5 ps at the WC corner after global
   routing, with +11.8 ps of hold slack, and detailed routing did not finish
@@ -175,8 +180,13 @@ Sign-off
   layout. Both runs reached global routing with +432.4 ps of setup and
   +23.2 ps of hold slack, and both were stopped in detailed routing, the
   second with 1,375 violations left after three router iterations.
-* ``sqm_head_window`` (``DEPTH=4``) misses setup by 905.7 ps after clock
+* ``sqm_head_window`` (``DEPTH=4``) misses setup by 817.3 ps after clock
   tree synthesis, from the input ``i_fetch`` to the output
-  ``o_head_valid_next`` without a register. That path is part of the
-  slot-loop timing above, and only a register on the flag can close it, so
-  the run was stopped in global routing and no second run was made.
+  ``o_head_valid_next`` without a register, and the flow stopped there when
+  its hold repair reached the buffer limit with -51.2 ps left. An earlier
+  run reached global routing at -943 ps. That path is part of the slot-loop
+  timing above, and only a register on the flag can close it.
+* ``sqm_virtual_time`` is routed with no DRC violation and +16.6 ps of hold
+  slack, but misses setup by 381.4 ps from the input ``i_step1_valid`` to
+  the output ``o_zone_flip[0]`` without a register, another path of the
+  slot loop.

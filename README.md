@@ -74,7 +74,7 @@ The ports, the slot order and the registers are specified in
 
 This version is not yet release 1.0. A release must also pass `make pnr` and
 run at 384 MHz, and this one does neither. The default build misses
-2,604 ps by 1,598.6 ps in `make synth`, and of the units laid out with
+2,604 ps by 1,582.9 ps in `make synth`, and of the units laid out with
 `make pnr` only `sqm_pushout` and `sqm_edd` pass. Every feature of the
 requirements is built, and `doc/known_issues.rst` lists each failing test,
 each check that was not run and each missed target with its best figure.
@@ -216,8 +216,9 @@ window (-1,544.4 ps), in the calendar (-1,026.1 ps), in the walker
 The block is far larger than the 40,000 cells that the flow lays out whole,
 so `make pnr` takes it unit by unit, with `sqm_calendar` and
 `sqm_head_window` at reduced sizes. `pnr/README.md` names the RTL of each
-layout (`ca0ff3f` for `sqm_pushout`, `fa406d5` for `sqm_edd`, `1824725`
-for `sqm_admission`, `866244d` for the others). `make pnr UNIT=sqm_pushout`
+layout (`ca0ff3f` for `sqm_pushout`, `fa406d5` for `sqm_edd` and
+`sqm_head_window`, `6ce908d` for `sqm_virtual_time`, `1824725` for
+`sqm_admission`, `866244d` for `sqm_calendar`). `make pnr UNIT=sqm_pushout`
 and `make pnr UNIT=sqm_edd` lay out the pushout unit (3,705 cells) and the
 departure decision (10,325 cells) with every net routed, no DRC violation
 and no negative setup or hold slack over the WC and BC corners (+345.1 and
@@ -227,9 +228,14 @@ and no negative setup or hold slack over the WC and BC corners (+345.1 and
 finished. `sqm_calendar` at its reduced size passed global routing with
 +432.4 ps of setup slack, but detailed routing did not finish in two runs
 (1,375 violations left after three router iterations).
-`make pnr UNIT=sqm_head_window PNR_PARAMS="DEPTH=4"` misses setup by 905.7 ps
-after clock tree synthesis, from `i_fetch` to `o_head_valid_next` without a
-register (see `pnr/README.md`).
+`make pnr UNIT=sqm_head_window PNR_PARAMS="DEPTH=4"` misses setup by
+817.3 ps after clock tree synthesis, from `i_fetch` to `o_head_valid_next`
+without a register, and the flow stops there when its hold repair reaches
+the buffer limit. `make pnr UNIT=sqm_virtual_time` is routed with no DRC
+violation but misses setup by 381.4 ps from `i_step1_valid` to
+`o_zone_flip[0]`, also without a register. `sqm_departure_apply` and
+`sqm_walker` stop at pin placement, because the one layout configuration
+gives too small a die for their ports (see `pnr/README.md`).
 
 ### Loss accuracy
 

@@ -44,7 +44,7 @@ result.
 | `sqm_admission` | defaults | 13,676 | 1,825.8 | 145 left in the fourth iteration, stopped | -61.5 ps after global routing | 11.8 ps after global routing | fail | `1824725` |
 | `sqm_calendar` | `NUM_CLASSES=2 BUCKETS_PER_ZONE=256` | 22,460 | 2,931.9 | 1,375 after three iterations, stopped in the fourth | 432.4 ps after global routing | 23.2 ps after global routing | not run, the flow was stopped | `866244d` |
 | `sqm_virtual_time` | defaults | 10,783 | 1,279.3 | 0 | -381.4 ps | 16.6 ps | fail | `6ce908d` |
-| `sqm_head_window` | `DEPTH=4` | 28,034 | 4,298 after clock tree synthesis | not routed | -905.7 ps after clock tree synthesis | 0.03 ps after clock tree synthesis | not run, the flow was stopped | `866244d` |
+| `sqm_head_window` | `DEPTH=4` | 30,579 | 3,957 after placement | not routed | -817.3 ps after clock tree synthesis | -51.2 ps after the hold repair of clock tree synthesis | not run, the flow stopped in clock tree synthesis | `fa406d5` |
 
 | Unit | Run time | Router peak |
 |---|---|---|
@@ -67,20 +67,27 @@ path runs at the WC corner from the input `i_step1_valid` to the output
 same cycle, so routing alone cannot close it. `make synth
 UNIT=sqm_virtual_time` reports the same path (-532.1 ps).
 
+`make pnr UNIT=sqm_departure_apply` and `make pnr UNIT=sqm_walker` (RTL of
+`6ce908d`) stop at pin placement. Their ports carry whole window entries, so
+the 6,809 and 2,731 pins need a die perimeter of 653.7 um and 262.2 um, and
+the one configuration of every layout (45 % utilization) gives 232.1 um and
+151.9 um. Their paths are timed only by `make synth`.
+
 The router of `sqm_calendar` left 6,635, 1,503 and 1,375 violations after
 its first three iterations. Its worst setup path runs from
 `i_search_start_zone` to `u_search/locate_group_r` (WC), and its worst hold
 path from `i_search_start_bucket` to the same register (BC).
 
 The worst path of `sqm_head_window` runs from the input `i_fetch` to the
-output `o_head_valid_next` without a register, and the timing repair of
-global routing left it at -943 ps to -965 ps before the flow was stopped.
-The flag is formed from the window's next state between two port delays of
-40 % of the period, so routing cannot close it, and a register on
-`o_head_valid_next` is needed. That is a change of the slot loop, whose
-timing is listed in `doc/known_issues.rst`. The register paths of the unit
-had +679.4 ps of setup slack after clock tree synthesis, at 58 %
-utilization.
+output `o_head_valid_next` without a register. On the RTL of `fa406d5` the
+setup repair of clock tree synthesis left it at -817.3 ps, and the hold
+repair then inserted 6,910 buffers, reached the flow's buffer limit
+(RSZ-0060) with -51.2 ps of hold slack left and stopped the flow. An earlier
+run on the RTL of `866244d` reached global routing and left the same path at
+-943 ps to -965 ps. The flag is formed from the window's next state between
+two port delays of 40 % of the period, so routing cannot close it, and a
+register on `o_head_valid_next` is needed. That is a change of the slot
+loop, whose timing is listed in `doc/known_issues.rst`.
 
 ## Unit by unit
 
