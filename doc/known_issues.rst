@@ -121,10 +121,11 @@ Verification
   and is not proved. A state that broke the assertion, if one exists, would
   leave that insert out of the window, and its class could then lose its
   head, which ``a_head_present`` reports.
-* ``make coverage`` hits 39 of the 40 cover points. ``cp_search_clear_race``
+* ``make coverage`` hits 38 of the 40 cover points. ``cp_search_clear_race``
   cannot happen at the top level, because searches are issued in phase A and
   clears in phase B. The calendar unit test reaches it, but coverage merges
-  the top-level runs only.
+  the top-level runs only. ``cp_stamp_before_late_lister`` is the shortfall
+  of ``sqm_head_window_insert`` given below.
 * The conservation proof of ``make formal`` is bounded at 34 steps, which reaches only
   the first packets that leave the block. The narrowed proof of
   ``make formal-deep`` (``conservation_narrow_deep.sby``, 128 cells) passes

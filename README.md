@@ -171,8 +171,8 @@ run in full again. `pnr/README.md` names the RTL of each layout.
 
 | Result | Figure | Target |
 |---|---|---|
-| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds and two `loss_ratio` lines of `flows_max` | 157 runs: 151 pass, 6 known failures (`min loss_ratio 1` and `117`, `flows_max loss_ratio 3` and `110`, and `zone_hold` on both builds, listed in `dv/tests/cases/known_failures.txt`) | `make test` in `.ci/run` (all lines of `dv/tests/cases/regress.txt`) |
-| Unit tests of the calendar and the departure, the departure against its own model with 16 cases on 8 classes with 1,024 buckets per zone and 4 classes with 4,096 | 6 and 39 runs pass | `make test` (`dv/unit/calendar/run.sh`, `dv/unit/departure/run.sh`) |
+| Top-level regression, every transmit and discard compared in order with the reference model, default and minimum builds and two `loss_ratio` lines of `flows_max` | 163 runs: 159 pass, 4 known failures (`min loss_ratio 1` and `117`, `flows_max loss_ratio 3` and `110`, listed in `dv/tests/cases/known_failures.txt`) | `make test` in `.ci/run` (all lines of `dv/tests/cases/regress.txt`) |
+| Unit tests of the calendar and the departure, the departure against its own model with 16 cases on 8 classes with 1,024 buckets per zone and 4 classes with 4,096 | 6 and 42 runs pass | `make test` (`dv/unit/calendar/run.sh`, `dv/unit/departure/run.sh`) |
 | Removals per slot, one backlogged flow of 64-byte packets, MAC always ready | 1.0000 (10,000 in 20,000 cycles), both builds | `make test` (`lone_flow_rate`) |
 | Removals per slot, one flow per bucket in every class | 1.0000, both builds | `make test` (`one_flow_per_bucket`) |
 | Enqueues and departures per cycle, 64-byte packets offered every two cycles, MAC at 148.8 Mpps, buffer held at the full mark by pushouts, 100,000 cycles | 0.50000 and 0.38753 (one every 2.5804 cycles, 148.81 Mpps), both builds | `make test` (`rate_pushout`) |
@@ -189,7 +189,7 @@ run in full again. `pnr/README.md` names the RTL of each layout.
 | Gate-level test: the minimum build's netlist (471,676 cells and 15 RAM black boxes from `make synth BUILD=min` on the RTL of `b5b26c3`, with the behavioural RAM model `dv/gate/sqm_gate_ram.sv`), started from X in Icarus | passes: every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives, 2,340 cycles | `make gate` |
 | Corner cases of the requirements, one directed test each: a finish time in the other zone while the current zone holds a flow, a class that restarts while a pushout is in flight, departures and pushouts back to back on one class, as when both would take one packet, a low-priority discard due with no low-priority packet buffered, a jumbo frame at the full mark, due-time wrap, and resets under traffic with an access in the first cycle after each | every run passes, and every cover point of these events is hit (`cp_zone_flip`, `cp_restart_by_pushout`, `cp_departure_after_pushout`, `cp_threshold_without_low`, `cp_fallback_discard`, `cp_jumbo_at_full_mark`, `cp_due_wrap`, `cp_reset_with_packets`) | `make test` (`zone_other` of the departure unit test, `pushout_restart`, `same_packet`, `no_low_packet`, `full_mark_jumbo`, `due_wrap`, `reset`, `reset_first_cycle`), `make coverage` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types | every value and access type as the header gives, both builds | `make test` (`register_header`) |
-| Line and branch coverage, cover points, mutants | 99.6 % of lines (529 of 531), 99.5 % of branches (773 of 777), 39 of 40 cover points (`cp_search_clear_race` missed, see `doc/known_issues.rst`). 28 of 30 mutants killed and 2 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
+| Line and branch coverage, cover points, mutants | 99.1 % of lines (534 of 539), 99.4 % of branches (769 of 774), 38 of 40 cover points (`cp_search_clear_race` and `cp_stamp_before_late_lister` missed, see `doc/known_issues.rst`). 27 of 30 mutants killed and 3 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
 | Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds without resets, and the mixed parameter ends of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds | on the RTL of `f159258`: all 20 acceptance seeds, all 10 further seeds and all 16 parameter-end lines pass, 0 mismatches, in one run of 2 hours 38 minutes on seven jobs, at 1,121 s to 3,126 s a seed on a shared machine | `make long` |
 
 ### Timing
