@@ -41,6 +41,11 @@ Switches*.
   or wait in the input queue. A flow-table write is refused when the largest
   finish step of the flow (9,216 bytes times its inverse weight) exceeds one
   calendar zone.
+* A flow that becomes backlogged can be a class head two slots later. Its
+  stamp is raised to the virtual time when a removal has passed it, and a
+  class whose head a pushout removes in the slot that makes one of its flows
+  backlogged has no head in the next slot, so a new flow is passed over by
+  one removal at most.
 * Two calendar zones of buckets per class, with a bucket width that is a
   programmable power of two, two FIFO lists per bucket chosen by the
   finish-time bit below the bucket index, three levels of 16-way summaries
