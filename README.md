@@ -154,14 +154,14 @@ Verilator's `-Os`, because `-O0` and `-O1` slowed the runs as much as they
 sped up the builds (`dv/unit/departure/run.sh` used 601 s of CPU time at
 `-O0`, 526 s at `-O1` and 518 s at `-Os`, measured on two cores).
 
-On this release `.ci/run` passed every target on a clean clone with an
-empty `HOME` in 21 minutes (1,238 s) on eight cores, with 137 minutes of
-user and 8 of system CPU time (measured with `/usr/bin/time`).
-
-No run limited to two cores has finished. One on older RTL
-(`taskset -c 0,1`) was stopped after 85 minutes. The run of this release
-used 145 minutes of CPU time, so two cores need at least 73 minutes, and
-no two-core run of it was made (see `doc/known_issues.rst`).
+On this release `.ci/run`, limited to two cores (`taskset -c 0,1`), passed
+every target on a clean clone of `13de29a` with an empty `HOME` in
+1 hour 20 minutes (4,775 s), with 151 minutes of user and 7 of system CPU
+time (measured with `/usr/bin/time`). Later commits change only the
+documents. On eight cores, with other jobs on the machine, a run of
+`74e26f2` took 25 minutes with the same CPU time, and it failed only in
+`make coverage`, on three exclusion lines of `sqm_regs` that had moved,
+which `fa61785` mends.
 
 ## Measured results
 
@@ -194,7 +194,7 @@ run in full again. `pnr/README.md` names the RTL of each layout.
 | Gate-level test: the minimum build's netlist (471,676 cells and 15 RAM black boxes from `make synth BUILD=min` on the RTL of `b5b26c3`, with the behavioural RAM model `dv/gate/sqm_gate_ram.sv`), started from X in Icarus | passes: every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives, 2,340 cycles | `make gate` |
 | Corner cases of the requirements, one directed test each: a finish time in the other zone while the current zone holds a flow, a class that restarts while a pushout is in flight, departures and pushouts back to back on one class, as when both would take one packet, a low-priority discard due with no low-priority packet buffered, a jumbo frame at the full mark, due-time wrap, and resets under traffic with an access in the first cycle after each | every run passes, and every cover point of these events is hit (`cp_zone_flip`, `cp_restart_by_pushout`, `cp_departure_after_pushout`, `cp_threshold_without_low`, `cp_fallback_discard`, `cp_jumbo_at_full_mark`, `cp_due_wrap`, `cp_reset_with_packets`) | `make test` (`zone_other` of the departure unit test, `pushout_restart`, `same_packet`, `no_low_packet`, `full_mark_jumbo`, `due_wrap`, `reset`, `reset_first_cycle`), `make coverage` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types | every value and access type as the header gives, both builds | `make test` (`register_header`) |
-| Line and branch coverage, cover points, mutants | 99.1 % of lines (534 of 539), 99.4 % of branches (769 of 774), 38 of 40 cover points (`cp_search_clear_race` and `cp_stamp_before_late_lister` missed, see `doc/known_issues.rst`). 27 of 30 mutants killed and 3 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
+| Line and branch coverage, cover points, mutants | 99.4 % of lines (534 of 537), 99.5 % of branches (769 of 773), 38 of 40 cover points (`cp_search_clear_race` and `cp_stamp_before_late_lister` missed, see `doc/known_issues.rst`). 27 of 30 mutants killed and 3 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
 | Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds without resets, and the mixed parameter ends of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds | on the RTL of `f159258`: all 20 acceptance seeds, all 10 further seeds and all 16 parameter-end lines pass, 0 mismatches, in one run of 2 hours 38 minutes on seven jobs, at 1,121 s to 3,126 s a seed on a shared machine | `make long` |
 
 ### Timing
