@@ -45,7 +45,8 @@ Design
   miss it by 195.6 % to 406.4 % (``min loss_ratio 1`` 282.2 % with 683
   discards, ``min loss_ratio 117`` 406.4 % with 946, ``flows_max loss_ratio
   3`` 195.6 % with 1,023, ``flows_max loss_ratio 110`` 310.9 % with 927), and
-  they are listed in ``dv/tests/cases/known_failures.txt``.
+  they are listed in ``dv/tests/cases/known_failures.txt``. ``make loss``
+  misses the share at all 42 points of its grid, by 51.5 % to 476.6 %.
 
   A longer window does not bring the share within 5 %. ``make loss-share``
   runs the first and third lines to 256,000 high-priority discards. The worst
@@ -67,9 +68,11 @@ Design
   regression's window of 4,000 discards meets the ratio, and the longer run
   was made once, from a list outside the repository, and not looked into.
 * At target 128 and mix 1 the loss ratio of ``make loss`` stops at 42.38
-  (2 delay classes) and 90.92 (4 delay classes). With the head-packet key the
-  low classes drain, and the discards fall back to high priority (design
-  review R31). Every other reachable point of the grid meets the ratio.
+  (2 delay classes) and 90.92 (4 delay classes). Design review R31 traced
+  the same figures (42.3 and 91.2) on an earlier form of the head-packet key
+  to low classes that drain, so that the discards fall back to high
+  priority. This run was not traced. Every other reachable point of the grid
+  meets the ratio.
 * With 4 delay classes the loss rates of the classes of one loss priority
   spread by 15.8 % (target 8) and 13.8 % (target 128) at mix 0.3, where the
   ratio target is unreachable. The measurement window then closes within

@@ -305,8 +305,8 @@ a point where the target is unreachable.
 | 4 | 128 | 0.3 | 2.85 (bound 2.86) | 13.8 % miss | 155.8 % (463) miss |
 
 Every reachable point meets the loss ratio except target 128 at mix 1, which
-stops at 42.38 with 2 delay classes and 90.92 with 4, because the low classes
-drain and the discards fall back to high priority (design review R31). The
+stops at 42.38 with 2 delay classes and 90.92 with 4, as it did when design
+review R31 traced it to low classes that drain. The
 class spread is within 10 % except at mix 0.3 with 4 delay classes and
 targets 8 and 128, where the target is unreachable, and at target 128 and
 mix 3 with 4 delay classes (16.4 %). The flow share error misses 5 % at every
