@@ -157,8 +157,6 @@ Verification
   when the walker lists nothing. The regression no longer reaches either
   since stamps are raised to V, and no directed test aims at them, so the
   file has 88.9 % of its lines covered.
-* ``make long`` has not been run in full on the RTL with raised stamps, the
-  head-packet key and the class hold (see the README).
 
 Sign-off
 --------

@@ -168,11 +168,9 @@ which `fa61785` mends.
 Each figure names the make target that measured it, and all were run on
 this machine. The figures of `make test`, `make formal`, `make coverage` and
 `make mutants` were measured on the RTL of this repository. `make synth`,
-`make synth BUILD=min`, `make gate`, `make walker-seeds` and `make loss` ran
-on the RTL of `b5b26c3`, which differs from it only in a comment. `make long`
-ran on the RTL of `f159258`, which is older than the raised stamps of new
-flows, the EDD key of the head packet and the class hold, and has not been
-run in full again. `pnr/README.md` names the RTL of each layout.
+`make synth BUILD=min`, `make gate`, `make walker-seeds`, `make loss` and
+`make long` ran on the RTL of `b5b26c3`, which differs from it only in a
+comment. `pnr/README.md` names the RTL of each layout.
 
 | Result | Figure | Target |
 |---|---|---|
@@ -195,7 +193,7 @@ run in full again. `pnr/README.md` names the RTL of each layout.
 | Corner cases of the requirements, one directed test each: a finish time in the other zone while the current zone holds a flow, a class that restarts while a pushout is in flight, departures and pushouts back to back on one class, as when both would take one packet, a low-priority discard due with no low-priority packet buffered, a jumbo frame at the full mark, due-time wrap, and resets under traffic with an access in the first cycle after each | every run passes, and every cover point of these events is hit (`cp_zone_flip`, `cp_restart_by_pushout`, `cp_departure_after_pushout`, `cp_threshold_without_low`, `cp_fallback_discard`, `cp_jumbo_at_full_mark`, `cp_due_wrap`, `cp_reset_with_packets`) | `make test` (`zone_other` of the departure unit test, `pushout_restart`, `same_packet`, `no_low_packet`, `full_mark_jumbo`, `due_wrap`, `reset`, `reset_first_cycle`), `make coverage` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types | every value and access type as the header gives, both builds | `make test` (`register_header`) |
 | Line and branch coverage, cover points, mutants | 99.4 % of lines (534 of 537), 99.5 % of branches (769 of 773), 38 of 40 cover points (`cp_search_clear_race` and `cp_stamp_before_late_lister` missed, see `doc/known_issues.rst`). 27 of 30 mutants killed and 3 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
-| Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds without resets, and the mixed parameter ends of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds | on the RTL of `f159258`: all 20 acceptance seeds, all 10 further seeds and all 16 parameter-end lines pass, 0 mismatches, in one run of 2 hours 38 minutes on seven jobs, at 1,121 s to 3,126 s a seed on a shared machine | `make long` |
+| Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds without resets, and the mixed parameter ends of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds | on the RTL of `b5b26c3`: all 20 acceptance seeds, all 10 further seeds and all 16 parameter-end lines pass, 0 mismatches, in one run of 2 hours 21 minutes on three jobs, at 513 s to 1,389 s an acceptance seed | `make long` |
 
 ### Timing
 

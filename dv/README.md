@@ -97,12 +97,11 @@ seeds of `make walker-seeds` per build.
 
 | Run | Result | RTL |
 |---|---|---|
-| `make long` | all 20 acceptance seeds, all 10 further seeds and all 16 lines of `params.txt` pass with 0 mismatches, at 1,121 s to 3,126 s a seed on a shared machine (one run on seven jobs) | `f159258` |
+| `make long` | all 20 acceptance seeds, all 10 further seeds and all 16 lines of `params.txt` pass with 0 mismatches, at 513 s to 1,389 s an acceptance seed (one run on three jobs) | `b5b26c3` |
 
-`f159258` is older than the raised stamps of new flows, the EDD key of the
-head packet and the class hold, and `make long` has not been run in full on
-the RTL of this repository. The README gives the results of `make loss` and
-`make walker-seeds`, which ran on the RTL of `b5b26c3`.
+The RTL of `b5b26c3` differs from this repository's only in a comment. The
+README gives the results of `make loss` and `make walker-seeds`, which ran
+on it too.
 
 ## Simulation speed
 
