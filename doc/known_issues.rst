@@ -149,14 +149,15 @@ Verification
   room.
 * A run of ``.ci/run`` limited to two cores takes 80 minutes, two thirds of
   the 120 minutes that CI allows (see the README).
-
 * ``make coverage`` lists two shortfalls of ``sqm_head_window_insert`` as
   known (``dv/coverage/known_shortfalls.txt``): the arm that places a new
-  stamp before a late restamp that the walker lists (``cp_stamp_before_late_lister``)
-  and the arm that places an insert ahead of the first queued found bucket
+  stamp before a late restamp that the walker lists
+  (``cp_stamp_before_late_lister``) and the arm that places an insert ahead of the first queued found bucket
   when the walker lists nothing. The regression no longer reaches either
-  since stamps are raised to V, and no directed test aims at them, so the
-  file has 88.9 % of its lines covered.
+  since stamps are raised to V, and no top-level test aims at them, so the
+  file has 88.9 % of its lines covered. The departure unit case
+  ``lister_half`` reaches the first arm, but coverage merges the top-level
+  runs only.
 
 Sign-off
 --------
