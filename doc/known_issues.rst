@@ -156,8 +156,9 @@ Verification
   when the walker lists nothing. The regression no longer reaches either
   since stamps are raised to V, and no top-level test aims at them, so the
   file has 88.9 % of its lines covered. The departure unit case
-  ``lister_half`` reaches the first arm, but coverage merges the top-level
-  runs only.
+  ``lister_half`` requires a stamp inserted into the half of a late restamp
+  that the walker lists, which is the case of the first arm, but coverage
+  merges the top-level runs only.
 
 Sign-off
 --------

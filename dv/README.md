@@ -194,7 +194,7 @@ the RTL of `d8623c5` on a loaded machine.
 | `halves_one_empty` | 24 rounds in which the lower half of bucket 1 empties by departures or restamps, and the upper-half flow must still leave. |
 | `window_insert_behind` | 24 to 39 flows at 110 % on-off load, so that new heads and restamps land behind the head window's last entry while the walker searches beyond it (`a_walker_frontier`). |
 | `bucket_clear_search` | 32 to 63 flows, each alone in its bucket, at 90 % load, so that removals clear buckets while the walker searches. It aims at `cp_search_clear_race`, which cannot occur at the top level (`dv/coverage/known_shortfalls.txt`). |
-| `walker_contention` | Every class full of 64-byte flows at 300 % load with frequent MAC stalls, so that pushouts start while the classes compete for the walker's one fetch and one search per slot. Seed 221 at the minimum size reaches `cp_stamp_before_late_lister`. |
+| `walker_contention` | Every class full of 64-byte flows at 300 % load with frequent MAC stalls, so that pushouts start while the classes compete for the walker's one fetch and one search per slot. |
 | `walker_starved` | As `walker_contention` with spread and dense flows and random delay bounds, aimed at a window that shrinks while its search is pending (`+spread=N`, `+dense=N`, `+step_max=N`, `+shift=N`). |
 | `own_tail_refill` | One flow alone in class 0 whose new packet is stamped into the list it has just left, which must happen at least once. |
 | `flow_table_load` | A flow-table access every 1,000 cycles at 400 % load. Each must complete within the bound of section Handshakes while enqueues stay at one per slot. |
