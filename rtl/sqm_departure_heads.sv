@@ -444,26 +444,13 @@ module sqm_departure_heads
 
 `ifndef SYNTHESIS
 
-  // Follow the held classes
-  logic hold_r[NUM_CLASSES];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        hold_r[c] <= 1'b0;
-      end
-    end else if (i_phase_b) begin
-      hold_r <= i_hold_next;
-    end
-  end
-
   // Check a held class loses no packet in the slot after the pushout that passed a new flow
   logic removal_held;
 
   always_comb begin
     removal_held = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (hold_r[c] && (removal_class == class_id_t'(c))) begin
+      if (u_edd.hold_r[c] && (removal_class == class_id_t'(c))) begin
         removal_held = 1'b1;
       end
     end
@@ -479,7 +466,7 @@ module sqm_departure_heads
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_key_check
     property p_key_head;
       @(posedge i_clk) disable iff (!i_rst_n)
-      i_phase_a |-> (key_valid[c] == (o_head_valid[c] && !hold_r[c]));
+      i_phase_a |-> (key_valid[c] == (o_head_valid[c] && !u_edd.hold_r[c]));
     endproperty
     a_key_head :
     assert property (p_key_head);

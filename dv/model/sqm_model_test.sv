@@ -157,6 +157,21 @@ module sqm_model_test;
     end else $display("  %s: 0x%08h %s", name, data, allowed ? "allowed" : "refused");
   endfunction
 
+  // Fill the buffer behind the fillers so that B (flow 3, class 0) crosses the full mark at its
+  // admission, with class 1 jumbos of flow 2 and A (flow 1) left to the case
+  function automatic void pushout_scene(int unsigned weight_b, int unsigned last_length);
+    events.delete();
+    wr(10, 32'h4, 1);
+    wr(INIT, 32'h10000, flow_word(1, 3, 256));
+    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
+    wr(INIT + 2, 32'h10008, flow_word(1, 1, 256));
+    wr(INIT + 3, 32'h1000C, flow_word(1, 0, weight_b));
+    fillers(2100);
+    for (int unsigned i = 0; i < 54; i++) enq(2202 + 2 * i, 2, 9216, 32'h1000 + i);
+    enq(2310, 2, last_length, 32'h1036);
+    enq(2312, 3, 64, 32'hB1);
+  endfunction
+
   // Add eight filler packets that use up the transmit credits
   function automatic void fillers(int unsigned cycle);
     for (int unsigned i = 0; i < 8; i++) enq(cycle + 2 * i, 0, 64, 32'h100 + i);
@@ -617,17 +632,8 @@ module sqm_model_test;
 
     // Pushout of a class head while a flow that is not yet visible waits in the class
     $display("case visible_pushout");
-    events.delete();
-    wr(10, 32'h4, 1);
-    wr(INIT, 32'h10000, flow_word(1, 3, 256));
-    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
-    wr(INIT + 2, 32'h10008, flow_word(1, 1, 256));
-    wr(INIT + 3, 32'h1000C, flow_word(1, 0, 512));
-    fillers(2100);
+    pushout_scene(512, 7936);
     enq(2200, 1, 64, 32'hA1);
-    for (int unsigned i = 0; i < 54; i++) enq(2202 + 2 * i, 2, 9216, 32'h1000 + i);
-    enq(2310, 2, 7936, 32'h1036);
-    enq(2312, 3, 64, 32'hB1);
     mac_open_cycle = 100000;
     run(3000);
     handles = {32'hA1};
@@ -644,17 +650,8 @@ module sqm_model_test;
     // The same pushout with B stamped 8,192 at w = 128, behind the pushed-out
     // finish time, so B is raised to V = 16,384 at the end of the next slot
     $display("case pushout_raise");
-    events.delete();
-    wr(10, 32'h4, 1);
-    wr(INIT, 32'h10000, flow_word(1, 3, 256));
-    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
-    wr(INIT + 2, 32'h10008, flow_word(1, 1, 256));
-    wr(INIT + 3, 32'h1000C, flow_word(1, 0, 128));
-    fillers(2100);
+    pushout_scene(128, 7936);
     enq(2200, 1, 64, 32'hA1);
-    for (int unsigned i = 0; i < 54; i++) enq(2202 + 2 * i, 2, 9216, 32'h1000 + i);
-    enq(2310, 2, 7936, 32'h1036);
-    enq(2312, 3, 64, 32'hB1);
     mac_open_cycle = 100000;
     run(3000);
     handles = {32'hA1};
@@ -669,19 +666,10 @@ module sqm_model_test;
     // slot. A class 1 jumbo, due 1,000 cycles after A2, takes that slot's credit, and B,
     // raised to V, leaves before A2.
     $display("case pushout_hold");
-    events.delete();
-    wr(10, 32'h4, 1);
-    wr(INIT, 32'h10000, flow_word(1, 3, 256));
-    wr(INIT + 1, 32'h10004, flow_word(1, 0, 256));
-    wr(INIT + 2, 32'h10008, flow_word(1, 1, 256));
-    wr(INIT + 3, 32'h1000C, flow_word(1, 0, 128));
+    pushout_scene(128, 7680);
     wr(INIT + 4, 32'h88, 1000);
-    fillers(2100);
     enq(2196, 1, 64, 32'hA1);
     enq(2198, 1, 64, 32'hA2);
-    for (int unsigned i = 0; i < 54; i++) enq(2202 + 2 * i, 2, 9216, 32'h1000 + i);
-    enq(2310, 2, 7680, 32'h1036);
-    enq(2312, 3, 64, 32'hB1);
     // Open the MAC so that the first credit comes back for the slot after the pushout (135)
     mac_open_cycle = 2317;
     run(3000);
