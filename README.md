@@ -158,12 +158,10 @@ On this release `.ci/run`, limited to two cores (`taskset -c 0,1`), passed
 every target on a clean clone of `13de29a` with an empty `HOME` in
 1 hour 20 minutes (4,775 s), with 151 minutes of user and 7 of system CPU
 time (measured with `/usr/bin/time`). Later commits change only the
-documents. On eight cores a run of `1cd6d99` passed every target in
-21 minutes (1,292 s), with 153 minutes of user and 9 of system CPU time.
-After it, `928d193` changed only simulation checks of
-`sqm_departure_heads` and the layout of the model's own test, and was
-checked with `make lint`, the model's own test, seven top-level runs and
-three departure unit cases, not with a whole `.ci/run`.
+documents, simulation checks of `sqm_departure_heads` and the layout of the
+model's own test. On eight cores a run of `1e6d0c9`, which this paragraph
+follows, passed every target in 21 minutes (1,251 s), with 147 minutes of
+user CPU time.
 
 ## Measured results
 
