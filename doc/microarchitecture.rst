@@ -108,6 +108,18 @@ writes of the slot are issued from phase B on. Forwarding in
 ``sqm_queue_mem`` makes every write of slot k visible to every read issued
 from ``S(k + 1)`` on.
 
+The phase flags reach every head window, so ``sqm_departure`` does not form
+them from ``init_done`` and ``slot_phase`` in the cycle that uses them. It
+registers its own copies from the flags of the next cycle, one pair for each
+of its units.
+
+In phase B, the windows order their entries and inserts by the current zone
+that the removal leaves. ``sqm_virtual_time`` gives each window the zone of
+the head that the removal takes, from the position that its entry holds,
+without waiting for the test whether the removal empties the class. That
+test restarts the zone at 0, but the window of a class that empties holds no
+other entry and takes no insert in that slot.
+
 Earliest due date
 -----------------
 
@@ -135,10 +147,11 @@ can stand at the front of a window after that phase B:
      - the restamped flow of the removal
      - it is placed at the front
 
-Every candidate is a register or a select of registers. The restamped head
-takes the due time of the next packet that the removed entry holds
-(``next_due``), or that of the admitted packet when a pushed-out head leaves
-the packet admitted in the same slot, so no table read is on the path. Each
+The restamped head takes the due time of its packet from the descriptor
+read that the removal issues in phase A, or that of the admitted packet when
+a pushed-out head leaves the packet admitted in the same slot. The read
+returns at the start of phase B, so the subtract starts from the table's
+output. Every other candidate is a register or a select of registers. Each
 head window tells which candidate stands at its front (``o_head_source``)
 from the one-hot source of its entry 0, and ``sqm_edd`` registers that key
 together with the flag that the class has a visible head in slot k. The
@@ -450,6 +463,10 @@ Writes and summaries
 
 Every leaf bit is a flip-flop with its own set and clear enable, decoded from
 the port addresses, so a write never reads its word through a multiplexer.
+The two sets are registered in ``sqm_calendar`` before they are decoded, so
+a set reaches its plane at the end of the cycle after it was issued, while a
+clear reaches it at the end of its own cycle. The walker forms the sets late
+in phase B, and each of them fans out to every word enable of the bitmap.
 Each leaf word forms its next value from its own bits and enables, and its
 group bit is registered from the OR of that next value. A block bit is
 registered from the OR of the next values of its 16 group bits. The summaries
@@ -457,10 +474,13 @@ therefore always equal the OR of the bits below them, and an assertion in the
 plane checks this every cycle.
 
 A set and a clear of the same half in one cycle leave the half set. This is
-the restamp of a flow into the list that its own removal has just emptied. A
-set and a clear of different halves of one word both apply, and the group bit
-follows the word that results, so a word keeps its group bit while either of
-the halves of any of its buckets is set.
+the restamp of a flow into the list that its own removal has just emptied.
+The plane applies the pending set after the clear of that cycle, and a clear
+in the next cycle after the pending set, so the order in which the ports
+issued them is kept. A set and a clear of different halves of one word both
+apply, and the group bit follows the word that results, so a word keeps its
+group bit while either of the halves of any of its buckets is set.
+``nonempty[c]`` counts a pending set of class c.
 
 A clear must name a set half. The walker clears a half when the removed
 entry carries the last-of-list flag, and that flow set the half when it was
@@ -514,8 +534,11 @@ the start.
 
 A search sees every set and clear issued before it, and every set issued with
 it or while it is in flight. It does not see a clear issued with it or while
-it is in flight. The located word is read one cycle after the locate stage,
-so it already holds the sets and the clear of the issue cycle. The resolve
+it is in flight. Each stage takes the pending sets of the cycle before as
+well as the sets of its own cycle, because neither has reached the planes
+yet, so a stage compares four sets. The located word is read one cycle after
+the locate stage, so it already holds the clear of the issue cycle and the
+sets pending in it. The resolve
 stage puts the bit of an issue-cycle clear of its class back into the word
 when it lies in the located group. Because a clear names a set half, that bit
 was set when the search was issued. A clear in the resolve cycle reaches the
@@ -536,8 +559,11 @@ Reads and writes per slot
    * - phase A
      - locate stage of the walker's search (start word, group and block bits)
    * - phase B
-     - resolve stage (located word), sets of both inserts and the clear of
-       the removal, registered at the end of the cycle
+     - resolve stage (located word), sets of both inserts, registered as
+       pending at the end of the cycle, and the clear of the removal, written
+       at the end of the cycle
+   * - phase A of the next slot
+     - pending sets written at the end of the cycle
 
 The head windows issue searches in phase A only and the walker clears in
 phase B only, so at the top level a clear never meets the locate stage of a
@@ -661,12 +687,12 @@ build. Every table sits in ``sqm_queue_mem``.
      - 66
    * - descriptor link
      - descriptor
-     - next descriptor of the flow, its length and due time, and a valid bit
-     - 61
+     - next descriptor of the flow, its length and a valid bit
+     - 29
    * - descriptor link (walker copy)
      - descriptor
      - the same, written identically, for the walker
-     - 61
+     - 29
    * - free list
      - position
      - free descriptor numbers
@@ -794,10 +820,10 @@ half), the head packet (descriptor, handle, length, due time), whether the
 flow is the last of its list, and two following packets of the flow when
 they are known:
 
-* the next packet, with its length, due time, and finish time and position
-  computed ahead;
-* the packet after it, with its length, due time and the product of its
-  length and weight.
+* the next packet, with its length, and finish time and position computed
+  ahead;
+* the packet after it, with its length and the product of its length and
+  weight.
 
 The entry also holds the weight of its flow. The descriptor link table holds
 lengths, and every product is formed from a length and the weight of the
@@ -814,14 +840,11 @@ phase A. The product reaches the entry in the following phase B, and the
 window's sum takes it from there directly when the same flow is removed
 again. One flow alone in its class can be removed in every slot this way.
 
-A descriptor link word carries the length and due time of the packet that it
-names, and the admission writes both into the word of the flow's old tail.
-Every source of a following packet therefore brings its due time without a
-read of its own: a fill and the link read of a restamp take it from the word,
-and an append takes it from the candidate. A restamp moves the due time of
-the next packet into the head, so the EDD key of a restamped head is formed
-from the removed entry (see Earliest due date). The descriptor read of the
-removal returns only in phase B and gives the new head its handle.
+A descriptor link word carries the length of the packet that it names, and
+the admission writes it into the word of the flow's old tail, so a fill and
+the link read of a restamp take the length of a following packet from the
+word. The descriptor read of the removal returns in phase B and gives the
+new head its handle and due time (see Earliest due date).
 
 The following packets of other entries are completed off the slot loop:
 

@@ -107,6 +107,32 @@ module sqm_calendar
     end
   endfunction
 
+  // Register the sets before they reach the planes. The walker forms them late in the
+  // cycle, and each one fans out to every word enable. The search merges a pending set at
+  // every level that it reads, so it sees each set in the cycle that issued it.
+  logic                     pending_valid [NUM_SET_PORTS];
+  class_id_t                pending_class [NUM_SET_PORTS];
+  logic                     pending_zone  [NUM_SET_PORTS];
+  logic      [BUCKET_W-1:0] pending_bucket[NUM_SET_PORTS];
+  logic                     pending_half  [NUM_SET_PORTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int port = 0; port < NUM_SET_PORTS; port++) begin
+        pending_valid[port] <= 1'b0;
+      end
+    end else begin
+      pending_valid <= i_set_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pending_class  <= i_set_class;
+    pending_zone   <= i_set_zone;
+    pending_bucket <= i_set_bucket;
+    pending_half   <= i_set_half;
+  end
+
   // Decode the write ports
   logic       [NUM_PLANES-1:0] set_plane   [NUM_SET_PORTS];
   logic       [NUM_GROUPS-1:0] set_group   [NUM_SET_PORTS];
@@ -116,9 +142,11 @@ module sqm_calendar
   leaf_word_t                  clear_bit;
 
   for (genvar port = 0; port < NUM_SET_PORTS; port++) begin : g_set_decode
-    assign set_plane[port] = plane_decode(i_set_valid[port], i_set_class[port], i_set_zone[port]);
-    assign set_group[port] = group_decode(group_of(i_set_bucket[port]));
-    assign set_bit[port]   = leaf_decode(leaf_of(i_set_bucket[port], i_set_half[port]));
+    assign set_plane[port] = plane_decode(
+        pending_valid[port], pending_class[port], pending_zone[port]
+    );
+    assign set_group[port] = group_decode(group_of(pending_bucket[port]));
+    assign set_bit[port] = leaf_decode(leaf_of(pending_bucket[port], pending_half[port]));
   end
 
   assign clear_plane = plane_decode(i_clear_valid, i_clear_class, i_clear_zone);
@@ -156,9 +184,40 @@ module sqm_calendar
     );
   end
 
-  // Class status
-  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_nonempty
-    assign o_nonempty[c] = |{block_words[c*NUM_ZONES], block_words[c*NUM_ZONES+1]};
+  // Class status, counting a pending set
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      o_nonempty[c] = |{block_words[c*NUM_ZONES], block_words[c*NUM_ZONES+1]};
+      for (int port = 0; port < NUM_SET_PORTS; port++) begin
+        if (pending_valid[port] && (32'(pending_class[port]) == c)) begin
+          o_nonempty[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Give the search the sets of this cycle and the pending ones
+  localparam int unsigned NUM_SEARCH_SETS = 2 * NUM_SET_PORTS;
+
+  logic                     search_set_valid [NUM_SEARCH_SETS];
+  class_id_t                search_set_class [NUM_SEARCH_SETS];
+  logic                     search_set_zone  [NUM_SEARCH_SETS];
+  logic      [BUCKET_W-1:0] search_set_bucket[NUM_SEARCH_SETS];
+  logic                     search_set_half  [NUM_SEARCH_SETS];
+
+  always_comb begin
+    for (int port = 0; port < NUM_SET_PORTS; port++) begin
+      search_set_valid[port]                = i_set_valid[port];
+      search_set_class[port]                = i_set_class[port];
+      search_set_zone[port]                 = i_set_zone[port];
+      search_set_bucket[port]               = i_set_bucket[port];
+      search_set_half[port]                 = i_set_half[port];
+      search_set_valid[NUM_SET_PORTS+port]  = pending_valid[port];
+      search_set_class[NUM_SET_PORTS+port]  = pending_class[port];
+      search_set_zone[NUM_SET_PORTS+port]   = pending_zone[port];
+      search_set_bucket[NUM_SET_PORTS+port] = pending_bucket[port];
+      search_set_half[NUM_SET_PORTS+port]   = pending_half[port];
+    end
   end
 
   // First-set search
@@ -166,18 +225,18 @@ module sqm_calendar
       .NUM_CLASSES     (NUM_CLASSES),
       .BUCKETS_PER_ZONE(BUCKETS_PER_ZONE),
       .SEARCH_TAG_W    (SEARCH_TAG_W),
-      .NUM_SET_PORTS   (NUM_SET_PORTS)
+      .NUM_SET_PORTS   (NUM_SEARCH_SETS)
   ) u_search (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_leaf_words         (leaf_words),
       .i_group_words        (group_words),
       .i_block_words        (block_words),
-      .i_set_valid          (i_set_valid),
-      .i_set_class          (i_set_class),
-      .i_set_zone           (i_set_zone),
-      .i_set_bucket         (i_set_bucket),
-      .i_set_half           (i_set_half),
+      .i_set_valid          (search_set_valid),
+      .i_set_class          (search_set_class),
+      .i_set_zone           (search_set_zone),
+      .i_set_bucket         (search_set_bucket),
+      .i_set_half           (search_set_half),
       .i_clear_valid        (i_clear_valid),
       .i_clear_class        (i_clear_class),
       .i_clear_zone         (i_clear_zone),
@@ -229,12 +288,21 @@ module sqm_calendar
   assert property (p_search_class_in_range);
 
   // Check that a clear names a set half, which the search's restore relies on
+  logic clear_pending_set;
+
+  always_comb begin
+    clear_pending_set = 1'b0;
+    for (int port = 0; port < NUM_SET_PORTS; port++) begin
+      clear_pending_set |= pending_valid[port] && (pending_class[port] == i_clear_class) &&
+          (pending_zone[port] == i_clear_zone) && (pending_bucket[port] == i_clear_bucket) &&
+          (pending_half[port] == i_clear_half);
+    end
+  end
+
   a_clear_of_set_half :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_clear_valid && (32'(i_clear_class) < NUM_CLASSES)) |->
-      leaf_words[{
-    class_idx_t'(i_clear_class), i_clear_zone
-  }][group_of(
+      (i_clear_valid && (32'(i_clear_class) < NUM_CLASSES)) |-> clear_pending_set ||
+      leaf_words[{class_idx_t'(i_clear_class), i_clear_zone}][group_of(
       i_clear_bucket
   )][leaf_of(
       i_clear_bucket, i_clear_half
@@ -268,10 +336,10 @@ module sqm_calendar
         leaf_words[{class_idx_t'(i_search_class), i_search_cur_zone}]
       };
     end
-    for (int i = 0; i < NUM_SET_PORTS; i++) begin
-      if (i_set_valid[i] && (i_set_class[i] == i_search_class)) begin
-        issue_order[position(i_search_cur_zone, i_set_zone[i], i_set_bucket[i], i_set_half[i])] =
-            1'b1;
+    for (int i = 0; i < NUM_SEARCH_SETS; i++) begin
+      if (search_set_valid[i] && (search_set_class[i] == i_search_class)) begin
+        issue_order[position(i_search_cur_zone, search_set_zone[i], search_set_bucket[i],
+                             search_set_half[i])] = 1'b1;
       end
     end
   end

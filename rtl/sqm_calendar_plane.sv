@@ -53,15 +53,18 @@ module sqm_calendar_plane #(
   logic [NUM_BLOCKS-1:0]                block_r;
 
   // Form a word's next value from its own bits and enables
-  // A set wins over a clear of the same bit, which is a restamp into the list
-  // that its own removal has just emptied.
+  // The sets arrive a cycle after they were issued, so a clear of the same bit
+  // was issued after them and wins.
   function automatic leaf_word_t leaf_next(input int group);
     leaf_word_t result;
-    result = leaf_clear[group] ? (leaf_r[group] & ~i_clear_bit) : leaf_r[group];
+    result = leaf_r[group];
     for (int port = 0; port < NUM_SET_PORTS; port++) begin
       if (i_set_hit[port] && i_set_group[port][group]) begin
         result |= i_set_bit[port];
       end
+    end
+    if (leaf_clear[group]) begin
+      result &= ~i_clear_bit;
     end
     return result;
   endfunction

@@ -13,9 +13,10 @@ module sqm_departure
     input logic   i_clk,
     input logic   i_rst_n,
     input logic   i_init_done,
+    input logic   i_init_done_nxt,
     input logic   i_slot_phase,
     input due_t   i_cycle_next,
-    input shift_t i_bucket_shift[NUM_CLASSES],
+    input shift_t i_bucket_shift [NUM_CLASSES],
 
     // Admission
     input  adm_cand_t                   i_cand,
@@ -187,18 +188,29 @@ module sqm_departure
 
   typedef logic [CLASS_COUNT_W-1:0] class_count_t;
 
+  // Slot phases, one registered copy per consumer
+  localparam int unsigned PHASE_LOCAL = 0;
+  localparam int unsigned PHASE_HEADS = 1;
+  localparam int unsigned PHASE_APPLY = 2;
+  localparam int unsigned PHASE_REFRESH = 3;
+  localparam int unsigned PHASE_WALKER = 4;
+  localparam int unsigned PHASE_TX = 5;
+  localparam int unsigned PHASE_COPIES = 6;
+
+  (* keep *)logic          phase_a_r           [PHASE_COPIES];
+  (* keep *)logic          phase_b_r           [PHASE_COPIES];
   logic          phase_a;
   logic          phase_b;
 
   // Head windows and the phase A decision
-  logic          head_valid          [NUM_CLASSES];
-  window_entry_t head                [NUM_CLASSES];
-  finish_t       chain_finish        [NUM_CLASSES];
-  position_t     chain_position      [NUM_CLASSES];
-  logic          remove              [NUM_CLASSES];
-  logic          restart             [NUM_CLASSES];
-  window_entry_t insert_entry        [          2];
-  logic          append_valid        [NUM_CLASSES];
+  logic          head_valid          [ NUM_CLASSES];
+  window_entry_t head                [ NUM_CLASSES];
+  finish_t       chain_finish        [ NUM_CLASSES];
+  position_t     chain_position      [ NUM_CLASSES];
+  logic          remove              [ NUM_CLASSES];
+  logic          restart             [ NUM_CLASSES];
+  window_entry_t insert_entry        [           2];
+  logic          append_valid        [ NUM_CLASSES];
   append_t       append;
   logic          depart;
   logic          pushout;
@@ -208,8 +220,8 @@ module sqm_departure
   window_entry_t removal_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          prefetch;
-  class_count_t  class_count_r       [NUM_CLASSES];
-  class_count_t  window_flows        [NUM_CLASSES];
+  class_count_t  class_count_r       [ NUM_CLASSES];
+  class_count_t  window_flows        [ NUM_CLASSES];
   logic          pending_valid;
   class_id_t     pending_class;
   flow_id_t      pending_flow;
@@ -247,13 +259,13 @@ module sqm_departure
   window_entry_t stamp_entry;
   insert_t       restamp_insert;
   insert_t       stamp_insert;
-  insert_t       ins                 [          2];
+  insert_t       ins                 [           2];
   logic          removed_empties;
   position_t     removal_position;
   flow_id_t      removal_flow;
 
   // Classes held out of the next slot
-  logic          hold_next           [NUM_CLASSES];
+  logic          hold_next           [ NUM_CLASSES];
 
   // Weight writes
   logic          last_valid;
@@ -271,8 +283,24 @@ module sqm_departure
   chain_t        refresh_place;
   logic          append_any;
 
-  assign phase_a = i_init_done && !i_slot_phase;
-  assign phase_b = i_init_done && i_slot_phase;
+  // Register the phases of the next cycle. The phase toggles once the sweep is done,
+  // and the flags fan out to every window, so each consumer gets its own copy.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int copy = 0; copy < PHASE_COPIES; copy++) begin
+        phase_a_r[copy] <= 1'b0;
+        phase_b_r[copy] <= 1'b0;
+      end
+    end else begin
+      for (int copy = 0; copy < PHASE_COPIES; copy++) begin
+        phase_a_r[copy] <= i_init_done_nxt && !(i_init_done && !i_slot_phase);
+        phase_b_r[copy] <= i_init_done_nxt && i_init_done && !i_slot_phase;
+      end
+    end
+  end
+
+  assign phase_a = phase_a_r[PHASE_LOCAL];
+  assign phase_b = phase_b_r[PHASE_LOCAL];
   // Head windows, their refill and the removal decision
   sqm_departure_heads #(
       .NUM_CLASSES      (NUM_CLASSES),
@@ -282,8 +310,8 @@ module sqm_departure
   ) u_heads (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
-      .i_phase_a             (phase_a),
-      .i_phase_b             (phase_b),
+      .i_phase_a             (phase_a_r[PHASE_HEADS]),
+      .i_phase_b             (phase_b_r[PHASE_HEADS]),
       .i_cycle_next          (i_cycle_next),
       .i_bucket_shift        (i_bucket_shift),
       .i_zone                (i_vt_zone),
@@ -438,8 +466,8 @@ module sqm_departure
   ) u_apply (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
-      .i_phase_a             (phase_a),
-      .i_phase_b             (phase_b),
+      .i_phase_a             (phase_a_r[PHASE_APPLY]),
+      .i_phase_b             (phase_b_r[PHASE_APPLY]),
       .i_depart              (depart_r),
       .i_pushout             (pushout_r),
       .i_admit               (admit_r),
@@ -546,8 +574,8 @@ module sqm_departure
   ) u_refresh (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_phase_a       (phase_a),
-      .i_phase_b       (phase_b),
+      .i_phase_a       (phase_a_r[PHASE_REFRESH]),
+      .i_phase_b       (phase_b_r[PHASE_REFRESH]),
       .i_bucket_shift  (i_bucket_shift),
       .i_weight_valid  (i_weight_valid),
       .i_weight_flow   (i_weight_flow),
@@ -582,8 +610,8 @@ module sqm_departure
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_init_done        (i_init_done),
-      .i_phase_a          (phase_a),
-      .i_phase_b          (phase_b),
+      .i_phase_a          (phase_a_r[PHASE_WALKER]),
+      .i_phase_b          (phase_b_r[PHASE_WALKER]),
       .i_restamp_insert   (restamp_insert),
       .i_restamp_entry    (restamp_entry),
       .i_stamp_insert     (stamp_insert),
@@ -640,7 +668,7 @@ module sqm_departure
   sqm_departure_tx u_tx (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_phase_b    (phase_b),
+      .i_phase_b    (phase_b_r[PHASE_TX]),
       .i_depart     (depart),
       .o_credit     (tx_credit),
       .i_entry_valid(tx_entry_valid),
@@ -653,6 +681,14 @@ module sqm_departure
 `ifndef SYNTHESIS
 
   // Check each table port against its slot budget of two reads and two writes
+  // Check the registered phases against the flags they copy
+  for (genvar copy = 0; copy < PHASE_COPIES; copy++) begin : g_phase_check
+    a_phase_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (phase_a_r[copy] == (i_init_done && !i_slot_phase)) &&
+        (phase_b_r[copy] == (i_init_done && i_slot_phase)));
+  end
+
   property p_walker_reads_in_phase_a;
     @(posedge i_clk) disable iff (!i_rst_n)
     (o_tq_rd_en || o_tql_rd_en || o_first_rd_en || o_state_rd_en) |-> phase_a;

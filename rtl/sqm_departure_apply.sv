@@ -269,7 +269,7 @@ module sqm_departure_apply
   always_comb begin
     o_link_wr_en   = i_phase_b && appended;
     o_link_wr_addr = flow_state.tail;
-    o_link_wr_data = '{valid: 1'b1, next: alloc_desc, length: i_cand.length, due: i_cand.due};
+    o_link_wr_data = '{valid: 1'b1, next: alloc_desc, length: i_cand.length};
     if (i_phase_a && invalidate_r) begin
       o_link_wr_en   = 1'b1;
       o_link_wr_addr = invalidate_desc_r;
@@ -336,11 +336,10 @@ module sqm_departure_apply
       o_restamp_entry.head_desc     = victim.next_desc;
       o_restamp_entry.handle        = i_desc_rd_data.handle;
       o_restamp_entry.length        = i_desc_rd_data.length;
-      o_restamp_entry.due           = victim.next_due;
+      o_restamp_entry.due           = i_desc_rd_data.due;
       o_restamp_entry.next_valid    = victim.after_valid || append_merged;
       o_restamp_entry.next_desc     = victim.after_valid ? victim.after_desc : alloc_desc;
       o_restamp_entry.next_length   = victim.after_valid ? victim.after_length : i_cand.length;
-      o_restamp_entry.next_due      = victim.after_valid ? victim.after_due : i_cand.due;
       o_restamp_entry.next_finish   = next_finish;
       o_restamp_entry.next_placed   = 1'b1;
       o_restamp_entry.next_position = next_position;
@@ -348,7 +347,6 @@ module sqm_departure_apply
         o_restamp_entry.after_valid  = i_link_rd_data.valid;
         o_restamp_entry.after_desc   = i_link_rd_data.next;
         o_restamp_entry.after_length = i_link_rd_data.length;
-        o_restamp_entry.after_due    = i_link_rd_data.due;
       end
     end else begin
       // The pushed-out head leaves the packet appended in this slot, whose bucket is found
@@ -510,7 +508,6 @@ module sqm_departure_apply
         flow : i_cand.flow,
         desc: alloc_desc,
         length: i_cand.length,
-        due: i_cand.due,
         product: i_cand_product
     };
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -623,14 +620,6 @@ module sqm_departure_apply
   endproperty
   a_stamp_removal :
   assert property (p_stamp_removal);
-
-  // Check the due time that the removed entry carries for its next packet against the table
-  property p_next_due;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (removed && victim.next_valid) |-> (victim.next_due == i_desc_rd_data.due);
-  endproperty
-  a_next_due :
-  assert property (p_next_due);
 
   // Check the next packet of a removed head has its finish time and bucket
   property p_restamp_ready;

@@ -27,12 +27,11 @@ package sqm_departure_pkg;
     due_t    due;
   } desc_t;
 
-  // Descriptor link table word, with the length and due time of the next packet
+  // Descriptor link table word, with the length of the next packet
   typedef struct packed {
     logic     valid;
     desc_id_t next;
     length_t  length;
-    due_t     due;
   } desc_link_t;
 
   // Timing queue entry table word
@@ -72,14 +71,12 @@ package sqm_departure_pkg;
     logic           next_valid;
     desc_id_t       next_desc;
     length_t        next_length;
-    due_t           next_due;
     finish_t        next_finish;
     logic           next_placed;
     position_t      next_position;
     logic           after_valid;
     desc_id_t       after_desc;
     length_t        after_length;
-    due_t           after_due;
     logic           after_ready;
     product_t       after_product;
     logic           late;
@@ -138,7 +135,6 @@ package sqm_departure_pkg;
     flow_id_t flow;
     desc_id_t desc;
     length_t length;
-    due_t due;
     product_t product;
   } append_t;
 

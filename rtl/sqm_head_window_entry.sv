@@ -67,7 +67,6 @@ module sqm_head_window_entry
       refreshed.next_valid  = i_fill.next.valid;
       refreshed.next_desc   = i_fill.next.next;
       refreshed.next_length = i_fill.next.length;
-      refreshed.next_due    = i_fill.next.due;
       refreshed.next_placed = 1'b0;
       refreshed.after_valid = 1'b0;
     end
@@ -80,7 +79,6 @@ module sqm_head_window_entry
       refreshed.after_valid  = i_after_fill.after.valid;
       refreshed.after_desc   = i_after_fill.after.next;
       refreshed.after_length = i_after_fill.after.length;
-      refreshed.after_due    = i_after_fill.after.due;
       refreshed.after_ready  = 1'b0;
     end
 
@@ -150,14 +148,12 @@ module sqm_head_window_entry
       entry_nxt.next_valid  = 1'b1;
       entry_nxt.next_desc   = i_append.desc;
       entry_nxt.next_length = i_append.length;
-      entry_nxt.next_due    = i_append.due;
       entry_nxt.next_placed = 1'b0;
     end
     if (append_after) begin
       entry_nxt.after_valid   = 1'b1;
       entry_nxt.after_desc    = i_append.desc;
       entry_nxt.after_length  = i_append.length;
-      entry_nxt.after_due     = i_append.due;
       entry_nxt.after_ready   = 1'b1;
       entry_nxt.after_product = i_append.product;
     end

@@ -573,6 +573,7 @@ module sqm_top
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
       .i_init_done           (init_done),
+      .i_init_done_nxt       (init_done_nxt),
       .i_slot_phase          (slot_phase),
       .i_cycle_next          (cycle_next),
       .i_bucket_shift        (bucket_shift),

@@ -106,7 +106,7 @@ module sqm_virtual_time
       epoch_mid[c]   = epoch_r[c];
       if (i_step1_valid && (i_step1_class == class_id_t'(c))) begin
         virtual_mid[c] = i_step1_finish;
-        zone_mid[c]    = position_of(i_step1_finish, i_bucket_shift[c], BUCKET_W).zone;
+        zone_mid[c]    = i_head_position[c].zone;
         if (i_step1_empty) begin
           virtual_mid[c] = '0;
           zone_mid[c]    = 1'b0;
@@ -123,15 +123,27 @@ module sqm_virtual_time
       epoch_nxt[c]   = epoch_mid[c];
       if (i_step3_valid && (i_step3_class == class_id_t'(c))) begin
         virtual_nxt[c] = i_step3_finish;
-        zone_nxt[c]    = position_of(i_step3_finish, i_bucket_shift[c], BUCKET_W).zone;
+        zone_nxt[c]    = i_head_position[c].zone;
         if (i_step3_empty) begin
           virtual_nxt[c] = '0;
           zone_nxt[c]    = 1'b0;
           epoch_nxt[c]   = epoch_mid[c] + 1'b1;
         end
       end
-      o_zone_after[c] = zone_nxt[c];
-      o_zone_flip[c]  = (zone_nxt[c] != zone_r[c]);
+    end
+  end
+
+  // Give the windows the zone of the removed head. A removal that empties its class
+  // restarts the zone at 0, but the window of that class is then empty and takes no
+  // insert, so the zone that it sees does not wait for the late empty flag.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      o_zone_after[c] = zone_r[c];
+      if ((i_step1_valid && (i_step1_class == class_id_t'(c))) ||
+          (i_step3_valid && (i_step3_class == class_id_t'(c)))) begin
+        o_zone_after[c] = i_head_position[c].zone;
+      end
+      o_zone_flip[c] = (o_zone_after[c] != zone_r[c]);
     end
   end
 
@@ -249,6 +261,28 @@ module sqm_virtual_time
   assign o_virtual = virtual_r;
 
 `ifndef SYNTHESIS
+
+  // Check the head position gives the zone of the removed finish time
+  logic removed_zone_ok[NUM_CLASSES];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      removed_zone_ok[c] = 1'b1;
+      if (i_step1_valid && (i_step1_class == class_id_t'(c))) begin
+        removed_zone_ok[c] = position_of(i_step1_finish, i_bucket_shift[c], BUCKET_W).zone ==
+            i_head_position[c].zone;
+      end
+      if (i_step3_valid && (i_step3_class == class_id_t'(c))) begin
+        removed_zone_ok[c] = position_of(i_step3_finish, i_bucket_shift[c], BUCKET_W).zone ==
+            i_head_position[c].zone;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_removed_zone
+    a_removed_zone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) removed_zone_ok[c]);
+  end
 
   // Check one removal per slot
   property p_one_removal;

@@ -216,13 +216,29 @@ module calendar_proof
     end
   end
 
-  // Check the bitmap, class status and summaries
+  // Place the pending sets of the calendar in the reference order
+  order_t pending_bits[NUM_CLASSES];
+
+  always_comb begin
+    pending_bits = '{default: '0};
+    for (int i = 0; i < 2; i++) begin
+      if (u_calendar.pending_valid[i]) begin
+        pending_bits[u_calendar.pending_class[i][CLASS_IDX_W-1:0]][{
+          u_calendar.pending_zone[i], u_calendar.pending_bucket[i], u_calendar.pending_half[i]
+        }] = 1'b1;
+      end
+    end
+  end
+
+  // Check the bitmap with its pending sets, the class status and the summaries
   always_comb begin
     if (started) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         for (int z = 0; z < 2; z++) begin
           for (int g = 0; g < BUCKETS_PER_ZONE / 16; g++) begin
-            assert (u_calendar.leaf_words[c*2+z][g] == ref_bits[c][z*ZONE_POSITIONS+g*32+:32]);
+            assert ((u_calendar.leaf_words[c*2+z][g] |
+                     pending_bits[c][z*ZONE_POSITIONS+g*32+:32]) ==
+                    ref_bits[c][z*ZONE_POSITIONS+g*32+:32]);
             assert (u_calendar.group_words[c*2+z][0][g] == (|u_calendar.leaf_words[c*2+z][g]));
           end
           assert (u_calendar.block_words[c*2+z] == (|u_calendar.group_words[c*2+z][0]));

@@ -464,6 +464,7 @@ module tb_departure
       .i_clk                 (clk),
       .i_rst_n               (rst_n),
       .i_init_done           (init_done),
+      .i_init_done_nxt       (init_done_nxt),
       .i_slot_phase          (slot_phase),
       .i_cycle_next          (cycle_next),
       .i_bucket_shift        (bucket_shift),
