@@ -391,20 +391,24 @@ make target and says so.
        class head. A flow with a short queue has a young head, so its class
        lost the EDD choice while that flow was its head, and the class's
        pushouts fell on it. Flow shares of the discards missed their
-       rate shares by 52 % to 478 %, and at target 128 and mix 1 the loss
-       ratio stopped at 42.3 and 91.2 because the low classes drained and the
-       discards fell back to high priority.
+       rate shares by 52 % to 478 %. At target 128 and mix 1 the loss ratio
+       stopped at 42.3 and 91.2. The same key lets a low-priority head win
+       EDD while the high-priority classes have young heads, and every
+       low-priority packet transmitted at mix 1 forces a high-priority
+       discard, so the ratio is about (1 - t) / t for the share t of
+       low-priority packets transmitted, which must stay below 0.78 %.
      - high
      - Open. The key was for a time the oldest due time of the class's
        buffered admissions, which broke the EDD order of the heads (R32). The
        key is the due time of the head packet again, as the requirements ask,
-       and the flow-share miss is listed in the known issues. The per-flow
+       and both misses are listed in the known issues. The per-flow
        figures of ``loss_ratio`` confirm the case. Over windows of 256,000
        high-priority discards each flow's removals match its arrivals within
        0.3 %, the pushed-out packets of every flow are younger than its
        transmitted ones, and the worst share error is still 40.2 %
        (``min``) and 96.0 % (``flows_max``) against chance errors of 0.35 %
-       and 0.53 %.
+       and 0.53 %. ``min loss_ratio 109`` transmits 2.6 % of its
+       low-priority packets and ``flows_max loss_ratio 106`` 0.87 %.
      - The ``loss_ratio`` lines of the regression at 2 and 4 delay classes,
        listed as known failures, and ``make loss`` and ``make loss-share``,
        which run outside CI.
@@ -416,10 +420,11 @@ make target and says so.
        class 4 packet due at 30,150 leaves before it.
      - high
      - The key is the due time of the head packet again, which is the rule of
-       the requirements. Each window entry carries the due times of its head
-       and of the next two packets of its flow, so the key of the head that a
-       removal leaves is ready one phase ahead. The flow shares of R31 are
-       measured again and listed in the known issues.
+       the requirements. Each window entry carries the due time of its head,
+       and a restamped head takes its due time from the descriptor read of
+       the removal, so the key of the head that a removal leaves is formed in
+       the phase before the decision. The flow shares of R31 are measured
+       again and listed in the known issues.
      - ``edd_head_key``, ``class_due_order`` of the model's own test,
        ``bound_change``, ``due_wrap``.
    * - R33

@@ -8,18 +8,17 @@ Design
 ------
 
 * Timing is not closed. ``make synth`` of the default build finishes, but
-  the block misses 2,604 ps at the slow corner by 1,582.9 ps, and the
-  minimum build by 1,103.0 ps (see Timing in the README and
+  the block misses 2,604 ps at the slow corner by 1,080.9 ps, and the
+  minimum build by 655.7 ps (see Timing in the README and
   ``syn/README.md``). The failing paths fall into these groups:
 
-  * From ``o_init_done`` of ``sqm_queue_mem`` through ``sqm_departure_fetch``,
+  * From the phase flag of ``sqm_departure`` through ``sqm_departure_fetch``,
     a head window, ``sqm_departure_apply`` and ``sqm_walker`` in one cycle,
-    into the EDD keys after the placement of another head window
-    (-1,582.9 ps), the entries of that window (-1,544.4 ps), the calendar
-    planes (-1,026.1 ps, nearly every calendar endpoint), the walker
-    (-229.4 ps) and one register of the queue memory (-69.4 ps).
+    into the entries of another head window after its insert placement
+    (-1,080.9 ps), its EDD key (-1,045.1 ps) and the result registers of
+    the calendar search (-62.4 ps).
   * From ``i_rst_n``, which ``sqm_regs`` uses in ``o_prdata``, ``o_pready``
-    and ``o_pslverr`` without a register (-286.1 ps).
+    and ``o_pslverr`` without a register (-240.0 ps).
 
   Two parts of the slot loop are also known to exceed one compare level per
   cycle. When a pushed-out head has no next packet and its flow gets an
@@ -63,15 +62,35 @@ Design
   -32 % to -49 %, and the fastest by +11 % to +13 %, at every window length.
   In the high-loss-priority classes, where 4 % to 19 % of the removals are
   pushouts, the error follows the queue lengths as they wander.
+
+  A key that does not depend on the age of the head packet would leave each
+  removal of a class a pushout with the same probability q, whichever flow
+  it takes. A flow's share error would then be about sqrt((1 - q) / n) after
+  n pushouts, which is 6.5 % to 7.0 % at n = 200 for the q of 1 % to 15 % of
+  the high-loss-priority classes in these runs, above the 5 % that the
+  requirements allow once a flow has 200 discards.
 * ``min loss_ratio 117`` (target 32, mix 1) run to 64,000 high-priority
   discards reaches a loss ratio of 27.79, with 10,361 fallback discards. The
   regression's window of 4,000 discards meets the ratio, and the longer run
   was made once, from a list outside the repository, and not looked into.
 * At target 128 and mix 1 the loss ratio of ``make loss`` stops at 42.38
-  (2 delay classes) and 90.92 (4 delay classes). Design review R31 traced
-  the same figures (42.3 and 91.2) on an earlier form of the head-packet key
-  to low classes that drain, so that the discards fall back to high
-  priority. This run was not traced. Every other reachable point of the grid
+  (2 delay classes) and 90.92 (4 delay classes), against 121.6 to 134.4.
+  Over the window the buffer is full at its start and at its end, and at
+  mix 1 the high-priority arrivals match the MAC's rate on average, so every
+  low-priority packet that EDD transmits takes the MAC from a high-priority
+  packet, which must then be discarded. The ratio is therefore close to
+  (1 - t) / t, where t is the share of the low-priority packets that are
+  transmitted, and target 128 needs t of 0.78 % or less. With the
+  head-packet key a low-priority head wins EDD whenever the heads of the
+  high-priority classes are younger, which happens while their SCFQ heads
+  are flows with short queues. ``min loss_ratio 109`` transmits 4,579 of its
+  175,227 low-priority packets in the window (2.6 %), and ``flows_max
+  loss_ratio 106`` transmits 3,194 of 365,294 (0.87 %), both from the class
+  lines of their logs. The fallback discards of these runs (2,984 and 1,356
+  over the whole run) follow from it. The counter asks for a low-priority discard, but the
+  low-priority classes hold no packet, because each one is pushed out as
+  soon as it is visible. A departure is decided before the discard of its
+  slot, so no discard rule lowers t. Every other reachable point of the grid
   meets the ratio.
 * With 4 delay classes the loss rates of the classes of one loss priority
   spread by 15.8 % (target 8) and 13.8 % (target 128) at mix 0.3, where the

@@ -79,7 +79,7 @@ The ports, the slot order and the registers are specified in
 
 This version is not yet release 1.0. A release must also pass `make pnr` and
 run at 384 MHz, and this one does neither. The default build misses
-2,604 ps by 1,582.9 ps in `make synth`, and of the units laid out with
+2,604 ps by 1,080.9 ps in `make synth`, and of the units laid out with
 `make pnr` only `sqm_pushout` and `sqm_edd` pass. Every feature of the
 requirements is built, and `doc/known_issues.rst` lists each failing test,
 each check that was not run and each missed target with its best figure.
@@ -197,24 +197,23 @@ comment. `pnr/README.md` names the RTL of each layout.
 
 ### Timing
 
-`make synth` and `make synth BUILD=min` ran on the RTL of `b5b26c3`, which
-differs from this repository's only in a comment (WC corner, 2,604 ps).
-`syn/README.md` gives the figures of every unit and the worst path of each
-failing group.
+`make synth` and `make synth BUILD=min` ran on the RTL of `4cfaabd` (WC
+corner, 2,604 ps). `syn/README.md` gives the figures of every unit and the
+worst path of each failing group.
 
 | Build | Cells | Worst setup slack | Failing endpoints | Worst hold slack | Target |
 |---|---|---|---|---|---|
-| default | 1,823,173 and 15 RAMs | -1,582.9 ps | 163,750 of 176,820 | +49.4 ps | `make synth` |
-| minimum | 471,676 and 15 RAMs | -1,103.0 ps | 19,596 of 41,735 | +49.5 ps | `make synth BUILD=min` |
+| default | 1,875,150 and 15 RAMs | -1,080.9 ps | 24,209 of 172,639 | +49.4 ps | `make synth` |
+| minimum | 457,670 and 15 RAMs | -655.7 ps | 12,094 of 39,602 | +49.5 ps | `make synth BUILD=min` |
 
-The block misses timing. Every failing register path starts at `o_init_done`
-of `sqm_queue_mem` and runs through `sqm_departure_fetch`, a head window,
-`sqm_departure_apply` and `sqm_walker` in one cycle, and ends in the EDD
-keys after the placement of another head window (-1,582.9 ps), in that head
-window (-1,544.4 ps), in the calendar (-1,026.1 ps), in the walker
-(-229.4 ps) or in the queue memory (-69.4 ps). The output paths start at
+The block misses timing. Every failing register path starts at the phase
+flag that `sqm_departure` registers for its head windows and runs through
+`sqm_departure_fetch`, a head window, `sqm_departure_apply` and `sqm_walker`
+in one cycle. It ends in the entries of another head window after their
+insert placement (-1,080.9 ps), in the EDD keys (-1,045.1 ps) or in the
+result of the calendar search (-62.4 ps). The output paths start at
 `i_rst_n`, which `sqm_regs` uses in its APB outputs without a register
-(-286.1 ps).
+(-240.0 ps).
 
 The block is far larger than the 40,000 cells that the flow lays out whole,
 so `make pnr` takes it unit by unit, with `sqm_calendar` and

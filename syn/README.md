@@ -52,65 +52,64 @@ the worst path into each output port to the unit where it starts.
 
 ## Results
 
-`make synth` and `make synth BUILD=min` on the RTL of `b5b26c3`, WC corner,
-2,604 ps, with other jobs on the machine. The RTL of this repository differs
-from it only in a comment.
+`make synth` and `make synth BUILD=min` on the RTL of `4cfaabd`, WC corner,
+2,604 ps, with other jobs on the machine.
 
 | Figure | Default build | Minimum build (`make synth BUILD=min`) |
 |---|---|---|
-| cells | 1,823,173 and 15 RAM black boxes | 471,676 and 15 RAM black boxes |
-| cell area | 232,097.8 um2 | 60,168.5 um2 |
-| worst setup slack | -1,582.9 ps | -1,103.0 ps |
-| failing setup endpoints | 163,750 of 176,820 | 19,596 of 41,735 (14,000 in the head windows, 5,434 in the calendar, 128 in `sqm_edd`, 34 output ports) |
-| failing output ports | 37 (-286.1 ps) | 34 (-60.1 ps) |
+| cells | 1,875,150 and 15 RAM black boxes | 457,670 and 15 RAM black boxes |
+| cell area | 233,056.6 um2 | 57,582.6 um2 |
+| worst setup slack | -1,080.9 ps | -655.7 ps |
+| failing setup endpoints | 24,209 of 172,639 | 12,094 of 39,602 (11,952 in the head windows, 128 in `sqm_edd`, 14 output ports) |
+| failing output ports | 37 (-240.0 ps) | 14 (-64.3 ps) |
 | worst hold slack | 49.4 ps | 49.5 ps |
-| synthesis time | 13 min 24 s (742 s of CPU time) | 4 min 47 s (260 s of CPU time) |
-| timing step | 3 min 51 s | 54 s |
+| synthesis time | 10 min 44 s (651 s of CPU time) | 4 min 4 s (244 s of CPU time) |
+| timing step | 2 min 39 s | 40 s |
 
 The units of the default build:
 
 | Unit | Cells | Area (um2) | RAMs | Endpoints | Failing | Into regs | Reg to reg | To outputs |
 |---|---|---|---|---|---|---|---|---|
-| `sqm_admission` | 12,148 | 1,695.0 | 0 | 1,838 | 0 | 625.7 | 625.7 | - |
-| `sqm_calendar` | 1,250,196 | 159,893.6 | 0 | 135,546 | 135,454 | -1026.1 | -1026.1 | - |
-| `sqm_departure` | 557 | 85.3 | 0 | 127 | 0 | 884.8 | 884.8 | - |
-| `sqm_departure_apply` | 11,573 | 1,262.9 | 0 | 489 | 0 | 810.6 | 810.6 | 1001.6 |
-| `sqm_departure_fetch` | 7,304 | 907.9 | 0 | 624 | 0 | 750.4 | 750.4 | - |
-| `sqm_departure_heads` | 9,883 | 972.0 | 0 | 0 | 0 | - | - | - |
-| `sqm_departure_refresh` | 9,057 | 1,132.0 | 0 | 487 | 0 | 145.3 | 145.3 | - |
-| `sqm_departure_tx` | 2,439 | 345.8 | 0 | 478 | 0 | 859.3 | 1507.6 | 1194.0 |
-| `sqm_edd` | 10,257 | 1,224.4 | 0 | 264 | 256 | -1582.9 | -1582.9 | - |
-| `sqm_head_window` | 447,672 | 56,396.8 | 0 | 28,240 | 28,000 | -1544.4 | -1544.4 | - |
-| `sqm_loss_calib` | 25,701 | 3,500.1 | 0 | 3,099 | 0 | 463.1 | 463.1 | - |
-| `sqm_pushout` | 3,227 | 463.6 | 0 | 615 | 0 | 776.9 | 1429.6 | 1165.5 |
-| `sqm_queue_mem` | 4,333 | 566.0 | 15 | 1,578 | 1 | -69.4 | -69.4 | 1244.3 |
-| `sqm_regs` | 14,762 | 1,949.0 | 0 | 1,954 | 0 | 149.5 | 812.1 | 1241.7 |
-| `sqm_virtual_time` | 9,435 | 1,175.1 | 0 | 908 | 0 | 653.1 | 653.1 | - |
-| `sqm_walker` | 4,538 | 519.3 | 0 | 431 | 2 | -229.4 | -229.4 | - |
+| `sqm_admission` | 12,019 | 1,688.7 | 0 | 1,838 | 0 | 574.8 | 574.8 | - |
+| `sqm_calendar` | 1,354,287 | 167,435.8 | 0 | 135,582 | 12 | -62.4 | -62.4 | - |
+| `sqm_departure` | 551 | 84.9 | 0 | 134 | 0 | 738.5 | 975.0 | - |
+| `sqm_departure_apply` | 10,930 | 1,204.9 | 0 | 489 | 0 | 865.3 | 1071.0 | 1009.3 |
+| `sqm_departure_fetch` | 7,240 | 903.2 | 0 | 624 | 0 | 913.9 | 913.9 | - |
+| `sqm_departure_heads` | 8,627 | 836.1 | 0 | 0 | 0 | - | - | - |
+| `sqm_departure_refresh` | 9,330 | 1,151.4 | 0 | 487 | 0 | 517.5 | 517.5 | - |
+| `sqm_departure_tx` | 2,439 | 345.8 | 0 | 478 | 0 | 901.1 | 1502.1 | 1194.0 |
+| `sqm_edd` | 9,774 | 1,160.7 | 0 | 264 | 256 | -1045.1 | -1045.1 | - |
+| `sqm_head_window` | 398,384 | 50,128.0 | 0 | 24,144 | 23,904 | -1080.9 | -1080.9 | - |
+| `sqm_loss_calib` | 25,578 | 3,487.1 | 0 | 3,099 | 0 | 635.2 | 635.2 | - |
+| `sqm_pushout` | 3,227 | 463.6 | 0 | 615 | 0 | 818.7 | 1584.3 | 1165.5 |
+| `sqm_queue_mem` | 3,938 | 514.5 | 15 | 1,450 | 0 | 436.8 | 436.8 | 1202.9 |
+| `sqm_regs` | 15,123 | 1,980.6 | 0 | 1,954 | 0 | 142.8 | 1135.3 | 1235.1 |
+| `sqm_virtual_time` | 9,202 | 1,152.3 | 0 | 908 | 0 | 697.1 | 697.1 | - |
+| `sqm_walker` | 4,410 | 510.0 | 0 | 431 | 0 | 317.6 | 317.6 | - |
 | `sqm_top` | 91 | 9.0 | 0 | 0 | 0 | - | - | - |
-| `outputs` | 0 | 0.0 | 0 | 142 | 37 | -286.1 | 1001.6 | -286.1 |
+| `outputs` | 0 | 0.0 | 0 | 142 | 37 | -240.0 | 1009.3 | -240.0 |
 
-The failing endpoints of the default build fall in six groups. The table
+The failing endpoints of the default build fall in four groups. The table
 gives the worst path into each.
 
 | Endpoints | Worst slack | Start point | End point | Units crossed |
 |---|---|---|---|---|
-| 256 in `sqm_edd` | -1,582.9 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/u_edd/key_r[76]` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_walker`, `sqm_head_window`, `sqm_edd` |
-| 28,000 in the head windows | -1,544.4 | `u_queue_mem/o_init_done` register | `u_departure/u_heads/g_window[0].u_window/g_entry[7].u_entry/o_entry[90]` | as above up to the second `sqm_head_window` |
-| 135,454 in the calendar | -1,026.1 | `u_queue_mem/o_init_done` register | `u_calendar/g_plane[0].u_plane/o_block_word[11]` | as above up to `sqm_walker`, then `sqm_calendar` |
-| 2 in `sqm_walker` | -229.4 | `u_queue_mem/o_init_done` register | `u_departure/u_walker/ins_r[0][98]` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_walker` |
-| 1 in `sqm_queue_mem` | -69.4 | `u_queue_mem/o_init_done` register | `u_queue_mem/u_last.forward_r` | `sqm_queue_mem`, `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_queue_mem` |
-| 37 output ports | -286.1 | `i_rst_n` | `o_prdata[30]` | `sqm_regs` |
+| 23,904 in the head windows | -1,080.9 | `u_departure/phase_b_r[1]` register | `u_departure/u_heads/g_window[0].u_window/g_entry[7].u_entry/o_entry[62]` | `sqm_departure`, `sqm_departure_fetch`, `sqm_head_window`, `sqm_departure_apply`, `sqm_walker`, `sqm_head_window` |
+| 256 in `sqm_edd` | -1,045.1 | `u_departure/phase_b_r[1]` register | `u_departure/u_heads/u_edd/key_r[0]` | as above, then `sqm_edd` |
+| 12 in the calendar search | -62.4 | `u_departure/phase_b_r[1]` register | `u_calendar/u_search/o_result_half` | as above up to `sqm_walker`, then `sqm_calendar` |
+| 37 output ports | -240.0 | `i_rst_n` | `o_prdata[30]` | `sqm_regs` |
 
-The first five are register-to-register paths through several units in one
-cycle. The worst leaves `o_init_done` and passes `sqm_departure_fetch`, one
-head window, `sqm_departure_apply`, `sqm_walker` and the insert placement of
-another head window before the 4:1 select of its EDD key. The other four
-share its first part. The output paths start at `i_rst_n`, which `sqm_regs`
-uses combinationally in `o_prdata`, `o_pready` and `o_pslverr`, and have
-only 20 % of the period between the two port delays. The report names the
-worst three endpoints of each unit only, so the other endpoints of a group
-were not traced.
+The first three are register-to-register paths through several units in one
+cycle. They start at the phase flag of `sqm_departure`, which qualifies the
+walker's fetch, and pass `sqm_departure_fetch`, one head window,
+`sqm_departure_apply` and `sqm_walker`, before the insert placement of
+another head window, its EDD key, or the merge of a set into the calendar
+search. The calendar's bitmap takes its sets from registers, so its 135,570
+other endpoints pass. The output paths start at `i_rst_n`, which `sqm_regs`
+uses combinationally in `o_prdata`, `o_pready` and `o_pslverr`, and have only
+20 % of the period between the two port delays. The report names the worst
+three endpoints of each unit only, so the other endpoints of a group were
+not traced.
 
 Unit runs (`make synth UNIT=...`) took this synthesis CPU time on the RTL of
 `df737e5` (`sqm_head_window` on that of `3c06ae8`):
