@@ -459,8 +459,8 @@ module sqm_calendar_search
 
   assign locate_group_pos = {locate_zone_r != locate_cur_zone_r, locate_group_r};
 
-  // Read the located word from the bitmap, which holds the sets of the locate
-  // cycle already
+  // Read the located word from the bitmap, which holds every set issued before
+  // the locate cycle
   plane_leaf_t locate_plane_words;
   leaf_word_t  locate_bits;
 
@@ -501,10 +501,10 @@ module sqm_calendar_search
     end
   end
 
-  // Sort the sets of this cycle against the located group. A set inside it is
-  // merged into the word, and one before it competes with the set picked in
-  // the locate cycle. That set is in the bitmap by now, so it competes only
-  // when it lies before the located group.
+  // Sort the set ports against the located group. A set inside it is merged
+  // into the word, and one before it competes with the set picked in the
+  // locate cycle. That set is in the bitmap or on a port by now, so it
+  // competes only when it lies before the located group.
   pick_t      ahead_candidate[NUM_CANDIDATES];
   leaf_word_t flight_bits;
 

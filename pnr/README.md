@@ -42,8 +42,8 @@ result.
 | `sqm_pushout` | defaults | 3,705 | 484.8 | 0 | 345.1 ps | 5.1 ps | pass | `ca0ff3f` |
 | `sqm_edd` | defaults | 10,325 | 1,179.6 | 0 | 429.1 ps | 8.2 ps | pass | `fa406d5` |
 | `sqm_admission` | defaults | 13,676 | 1,825.8 | 145 left in the fourth iteration, stopped | -61.5 ps after global routing | 11.8 ps after global routing | fail | `1824725` |
-| `sqm_calendar` | `NUM_CLASSES=2 BUCKETS_PER_ZONE=256` | 22,460 | 2,931.9 | 1,375 after three iterations, stopped in the fourth | 432.4 ps after global routing | 23.2 ps after global routing | not run, the flow was stopped | `866244d` |
-| `sqm_virtual_time` | defaults | 10,783 | 1,279.3 | 0 | -381.4 ps | 16.6 ps | fail | `6ce908d` |
+| `sqm_calendar` | `NUM_CLASSES=2 BUCKETS_PER_ZONE=256` | 23,501 | 2,978.3 | 0 | 394.3 ps | 31.9 ps | pass | `4cfaabd` |
+| `sqm_virtual_time` | defaults | 10,124 | 1,225.2 | 0 | 48.8 ps | 14.0 ps | pass | `4cfaabd` |
 | `sqm_head_window` | `DEPTH=4` | 30,579 | 3,957 after placement | not routed | -817.3 ps after clock tree synthesis | -51.2 ps after the hold repair of clock tree synthesis | not run, the flow stopped in clock tree synthesis | `fa406d5` |
 
 | Unit | Run time | Router peak |
@@ -51,21 +51,19 @@ result.
 | `sqm_pushout` | 29 minutes | about 1.5 GB |
 | `sqm_edd` | 28 minutes with `PNR_CORES=2`, 21 of them in detailed routing | 4.0 GB |
 | `sqm_admission` | 26 minutes for the first router iteration | 4.3 GB in the first two iterations |
-| `sqm_virtual_time` | 28 minutes with `PNR_CORES=2`, 18 of them in detailed routing | 3.6 GB |
-| `sqm_calendar` | 1 hour 55 minutes for the first three router iterations with `PNR_CORES=3` | 7.1 GB |
+| `sqm_virtual_time` | 23 minutes with `PNR_CORES=2`, 19 of them in detailed routing | 3.4 GB |
+| `sqm_calendar` | 69 minutes with `PNR_CORES=2`, 58 of them in detailed routing | 7.6 GB |
 
-`sqm_pushout` and `sqm_edd` pass. The worst setup path of `sqm_admission`
+`sqm_pushout`, `sqm_edd`, `sqm_virtual_time` and `sqm_calendar` pass. The worst setup path of `sqm_admission`
 runs at the WC corner from the input `i_threshold` through the threshold
 compare to the output `o_discard_due` without a register, so only 20 % of
 the period is left between the two port delays. It missed by 49 ps to 76 ps
 at every stage from placement on, so routing alone will not close it.
 
-`sqm_virtual_time` is routed with no DRC violation, but its worst setup
-path runs at the WC corner from the input `i_step1_valid` to the output
-`o_zone_flip[0]` without a register (-381.4 ps), between two port delays of
-40 % of the period each. The flag is formed from the step-1 inputs in the
-same cycle, so routing alone cannot close it. `make synth
-UNIT=sqm_virtual_time` reports the same path (-532.1 ps).
+`sqm_virtual_time` passes. It takes the zone that it gives the head windows
+after a removal from the head positions that it receives, so its path from
+`i_step1_valid` to `o_zone_flip`, which has no register, is a select and a
+compare.
 
 `make pnr UNIT=sqm_departure_apply` and `make pnr UNIT=sqm_walker` (RTL of
 `6ce908d`) stop at pin placement. Their ports carry whole window entries, so
@@ -73,10 +71,9 @@ the 6,809 and 2,731 pins need a die perimeter of 653.7 um and 262.2 um, and
 the one configuration of every layout (45 % utilization) gives 232.1 um and
 151.9 um. Their paths are timed only by `make synth`.
 
-The router of `sqm_calendar` left 6,635, 1,503 and 1,375 violations after
-its first three iterations. Its worst setup path runs from
-`i_search_start_zone` to `u_search/locate_group_r` (WC), and its worst hold
-path from `i_search_start_bucket` to the same register (BC).
+`sqm_calendar` at its reduced size is routed with no DRC violation. Its
+planes take their sets from registers, so no input port fans out to the word
+enables of the bitmap.
 
 The worst path of `sqm_head_window` runs from the input `i_fetch` to the
 output `o_head_valid_next` without a register. On the RTL of `fa406d5` the
@@ -112,7 +109,7 @@ The cell counts are those of the flow's synthesis (`synth_stat.txt`).
 
 | Unit | `PNR_PARAMS` | Cells after synthesis | Default size |
 |---|---|---|---|
-| `sqm_calendar` | `NUM_CLASSES=2 BUCKETS_PER_ZONE=256` | 22,796 | about 2 million cells |
+| `sqm_calendar` | `NUM_CLASSES=2 BUCKETS_PER_ZONE=256` | 24,547 | about 2 million cells |
 | `sqm_head_window` | `DEPTH=4` | 28,034 | about 45,000 cells |
 
 Two classes with two zones each give four bitmap planes, so the calendar
