@@ -182,32 +182,24 @@ Verification
 Sign-off
 --------
 
-* ``make pnr`` was run again on the RTL with the head-packet key and the
-  class hold for ``sqm_edd``, which passes, for ``sqm_head_window`` and for
-  ``sqm_virtual_time``. ``sqm_departure_apply`` and ``sqm_walker`` stop at
-  pin placement, because their ports carry whole window entries (6,809 and
-  2,731 pins) and the one layout configuration gives a die perimeter of
-  232.1 um and 151.9 um where 653.7 um and 262.2 um are needed. The layouts
-  of ``sqm_pushout``, ``sqm_admission`` and ``sqm_calendar`` are of the older
-  RTL that ``pnr/README.md`` names, and those units did not change since.
-* ``make pnr`` passes for ``sqm_pushout`` and ``sqm_edd`` only.
-  ``sqm_admission`` misses setup by 61.5 ps at the WC corner after global
+* ``make pnr`` passes for ``sqm_pushout``, ``sqm_edd``, ``sqm_virtual_time``
+  and ``sqm_calendar`` (at ``NUM_CLASSES=2 BUCKETS_PER_ZONE=256``) only (see
+  ``pnr/README.md``, which names the RTL of each layout). The units that
+  changed with the last RTL change (``sqm_virtual_time``, ``sqm_calendar``,
+  ``sqm_head_window``, ``sqm_departure_apply`` and ``sqm_walker``) were laid
+  out again on it. The layouts of ``sqm_pushout``, ``sqm_edd`` and
+  ``sqm_admission`` are of older RTL, and those units did not change since.
+* ``sqm_departure_apply`` and ``sqm_walker`` stop at pin placement, because
+  their ports carry whole window entries (6,073 and 2,475 pins) and the one
+  layout configuration gives a die perimeter of 224.4 um and 150.7 um where
+  583.0 um and 237.6 um are needed.
+* ``sqm_admission`` misses setup by 61.5 ps at the WC corner after global
   routing, with +11.8 ps of hold slack, and detailed routing did not finish
-  in two runs. Its worst path
-  runs from the input ``i_threshold`` through the threshold compare to the
-  output ``o_discard_due`` without a register, so it has only 20 % of the
-  period between the port delays.
-* ``sqm_calendar`` (``NUM_CLASSES=2 BUCKETS_PER_ZONE=256``) has no finished
-  layout. Both runs reached global routing with +432.4 ps of setup and
-  +23.2 ps of hold slack, and both were stopped in detailed routing, the
-  second with 1,375 violations left after three router iterations.
-* ``sqm_head_window`` (``DEPTH=4``) misses setup by 817.3 ps after clock
-  tree synthesis, from the input ``i_fetch`` to the output
-  ``o_head_valid_next`` without a register, and the flow stopped there when
-  its hold repair reached the buffer limit with -51.2 ps left. An earlier
-  run reached global routing at -943 ps. That path is part of the slot-loop
-  timing above, and only a register on the flag can close it.
-* ``sqm_virtual_time`` is routed with no DRC violation and +16.6 ps of hold
-  slack, but misses setup by 381.4 ps from the input ``i_step1_valid`` to
-  the output ``o_zone_flip[0]`` without a register, another path of the
-  slot loop.
+  in two runs. Its worst path runs from the input ``i_threshold`` through the
+  threshold compare to the output ``o_discard_due`` without a register, so it
+  has only 20 % of the period between the port delays.
+* ``sqm_head_window`` (``DEPTH=4``) is routed with no DRC violation and
+  +36.3 ps of hold slack, but misses setup by 841.5 ps from the input
+  ``i_fetch`` to the output ``o_head_valid_next`` without a register. That
+  path is part of the slot-loop timing above, and only a register on the
+  flag can close it.

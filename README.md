@@ -80,7 +80,8 @@ The ports, the slot order and the registers are specified in
 This version is not yet release 1.0. A release must also pass `make pnr` and
 run at 384 MHz, and this one does neither. The default build misses
 2,604 ps by 1,080.9 ps in `make synth`, and of the units laid out with
-`make pnr` only `sqm_pushout` and `sqm_edd` pass. Every feature of the
+`make pnr` only `sqm_pushout`, `sqm_edd`, `sqm_virtual_time` and
+`sqm_calendar` pass. Every feature of the
 requirements is built, and `doc/known_issues.rst` lists each failing test,
 each check that was not run and each missed target with its best figure.
 
@@ -189,7 +190,7 @@ comment. `pnr/README.md` names the RTL of each layout.
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 steps, and 24 steps with a one-cycle reset | `make formal` |
 | Handle conservation and per-flow order at 128 cells in a narrowed environment (two flows in two classes, 64- and 9,216-byte packets, a descriptor every cycle, MAC stalled until the 8 transmit credits are spent, first five transfers and first 125 cycles fixed) | bounded proof, 44 steps (to cycle 168). Its cover run reaches a restart by pushout and a pushout in the slot after a departure at step 35, a departure in the slot after a pushout at step 37, and a pushout and a full discard at the discard port at step 38, and none of them earlier | `make formal-deep` (`conservation_narrow_deep`, `conservation_narrow_cover_deep`) |
 | Every class that holds a visible flow has its head in its window (`a_head_present`), smallest size, two flows | bounded proof, 34 steps (60 steps in `make formal-deep`) | `make formal` |
-| Gate-level test: the minimum build's netlist (471,676 cells and 15 RAM black boxes from `make synth BUILD=min` on the RTL of `b5b26c3`, with the behavioural RAM model `dv/gate/sqm_gate_ram.sv`), started from X in Icarus | passes: every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives, 2,340 cycles | `make gate` |
+| Gate-level test: the minimum build's netlist (457,670 cells and 15 RAM black boxes from `make synth BUILD=min` on the RTL of `4cfaabd`, with the behavioural RAM model `dv/gate/sqm_gate_ram.sv`), started from X in Icarus | passes: every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives, 2,340 cycles | `make gate` |
 | Corner cases of the requirements, one directed test each: a finish time in the other zone while the current zone holds a flow, a class that restarts while a pushout is in flight, departures and pushouts back to back on one class, as when both would take one packet, a low-priority discard due with no low-priority packet buffered, a jumbo frame at the full mark, due-time wrap, and resets under traffic with an access in the first cycle after each | every run passes, and every cover point of these events is hit (`cp_zone_flip`, `cp_restart_by_pushout`, `cp_departure_after_pushout`, `cp_threshold_without_low`, `cp_fallback_discard`, `cp_jumbo_at_full_mark`, `cp_due_wrap`, `cp_reset_with_packets`) | `make test` (`zone_other` of the departure unit test, `pushout_restart`, `same_packet`, `no_low_packet`, `full_mark_jumbo`, `due_wrap`, `reset`, `reset_first_cycle`), `make coverage` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types | every value and access type as the header gives, both builds | `make test` (`register_header`) |
 | Line and branch coverage, cover points, mutants | 99.4 % of lines (534 of 537), 99.5 % of branches (769 of 773), 38 of 40 cover points (`cp_search_clear_race` and `cp_stamp_before_late_lister` missed, see `doc/known_issues.rst`). 27 of 30 mutants killed and 3 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
@@ -218,24 +219,19 @@ result of the calendar search (-62.4 ps). The output paths start at
 The block is far larger than the 40,000 cells that the flow lays out whole,
 so `make pnr` takes it unit by unit, with `sqm_calendar` and
 `sqm_head_window` at reduced sizes. `pnr/README.md` names the RTL of each
-layout (`ca0ff3f` for `sqm_pushout`, `fa406d5` for `sqm_edd` and
-`sqm_head_window`, `6ce908d` for `sqm_virtual_time`, `1824725` for
-`sqm_admission`, `866244d` for `sqm_calendar`). `make pnr UNIT=sqm_pushout`
-and `make pnr UNIT=sqm_edd` lay out the pushout unit (3,705 cells) and the
-departure decision (10,325 cells) with every net routed, no DRC violation
-and no negative setup or hold slack over the WC and BC corners (+345.1 and
-+5.1 ps, +429.1 and +8.2 ps). `make pnr UNIT=sqm_admission` misses setup by
-61.5 ps after global routing on the path from `i_threshold` to
-`o_discard_due`, which has no register, and its detailed routing has not
-finished. `sqm_calendar` at its reduced size passed global routing with
-+432.4 ps of setup slack, but detailed routing did not finish in two runs
-(1,375 violations left after three router iterations).
-`make pnr UNIT=sqm_head_window PNR_PARAMS="DEPTH=4"` misses setup by
-817.3 ps after clock tree synthesis, from `i_fetch` to `o_head_valid_next`
-without a register, and the flow stops there when its hold repair reaches
-the buffer limit. `make pnr UNIT=sqm_virtual_time` is routed with no DRC
-violation but misses setup by 381.4 ps from `i_step1_valid` to
-`o_zone_flip[0]`, also without a register. `sqm_departure_apply` and
+layout (`ca0ff3f` for `sqm_pushout`, `fa406d5` for `sqm_edd`, `1824725` for
+`sqm_admission`, and `4cfaabd` for the others). Four units are laid out with
+every net routed, no DRC violation and no negative setup or hold slack over
+the WC and BC corners: the pushout unit (3,705 cells, +345.1 and +5.1 ps),
+the departure decision `sqm_edd` (10,325 cells, +429.1 and +8.2 ps), the
+virtual time (10,124 cells, +48.8 and +14.0 ps) and the calendar at two
+classes and 256 buckets per zone (23,501 cells, +394.3 and +31.9 ps).
+`make pnr UNIT=sqm_admission` misses setup by 61.5 ps after global routing
+on the path from `i_threshold` to `o_discard_due`, which has no register,
+and its detailed routing has not finished.
+`make pnr UNIT=sqm_head_window PNR_PARAMS="DEPTH=4"` is routed with no DRC
+violation but misses setup by 841.5 ps from `i_fetch` to
+`o_head_valid_next`, also without a register. `sqm_departure_apply` and
 `sqm_walker` stop at pin placement, because the one layout configuration
 gives too small a die for their ports (see `pnr/README.md`).
 
@@ -252,7 +248,7 @@ the largest relative error of a flow's share of its class's pushouts against
 its share of the offered packets, over the flows with 200 pushouts or more.
 The requirement allows 5 %, 10 % and 5 %.
 
-The grid below is one run of `make loss` on the RTL of `b5b26c3`. A figure
+The grid below is one run of `make loss` on the RTL of `4cfaabd`. A figure
 marked miss is outside the requirement, and a loss ratio with a bound lies at
 a point where the target is unreachable.
 

@@ -44,7 +44,7 @@ result.
 | `sqm_admission` | defaults | 13,676 | 1,825.8 | 145 left in the fourth iteration, stopped | -61.5 ps after global routing | 11.8 ps after global routing | fail | `1824725` |
 | `sqm_calendar` | `NUM_CLASSES=2 BUCKETS_PER_ZONE=256` | 23,501 | 2,978.3 | 0 | 394.3 ps | 31.9 ps | pass | `4cfaabd` |
 | `sqm_virtual_time` | defaults | 10,124 | 1,225.2 | 0 | 48.8 ps | 14.0 ps | pass | `4cfaabd` |
-| `sqm_head_window` | `DEPTH=4` | 30,579 | 3,957 after placement | not routed | -817.3 ps after clock tree synthesis | -51.2 ps after the hold repair of clock tree synthesis | not run, the flow stopped in clock tree synthesis | `fa406d5` |
+| `sqm_head_window` | `DEPTH=4` | 40,042 | 4,287.8 | 0 | -841.5 ps | 36.3 ps | fail | `4cfaabd` |
 
 | Unit | Run time | Router peak |
 |---|---|---|
@@ -53,6 +53,7 @@ result.
 | `sqm_admission` | 26 minutes for the first router iteration | 4.3 GB in the first two iterations |
 | `sqm_virtual_time` | 23 minutes with `PNR_CORES=2`, 19 of them in detailed routing | 3.4 GB |
 | `sqm_calendar` | 69 minutes with `PNR_CORES=2`, 58 of them in detailed routing | 7.6 GB |
+| `sqm_head_window` | 1 hour 53 minutes with `PNR_CORES=2`, 73 of them in detailed routing | 10.4 GB |
 
 `sqm_pushout`, `sqm_edd`, `sqm_virtual_time` and `sqm_calendar` pass. The worst setup path of `sqm_admission`
 runs at the WC corner from the input `i_threshold` through the threshold
@@ -66,25 +67,22 @@ after a removal from the head positions that it receives, so its path from
 compare.
 
 `make pnr UNIT=sqm_departure_apply` and `make pnr UNIT=sqm_walker` (RTL of
-`6ce908d`) stop at pin placement. Their ports carry whole window entries, so
-the 6,809 and 2,731 pins need a die perimeter of 653.7 um and 262.2 um, and
-the one configuration of every layout (45 % utilization) gives 232.1 um and
-151.9 um. Their paths are timed only by `make synth`.
+`4cfaabd`) stop at pin placement. Their ports carry whole window entries, so
+the 6,073 and 2,475 pins need a die perimeter of 583.0 um and 237.6 um, and
+the one configuration of every layout (45 % utilization) gives 224.4 um and
+150.7 um. Their paths are timed only by `make synth`.
 
 `sqm_calendar` at its reduced size is routed with no DRC violation. Its
 planes take their sets from registers, so no input port fans out to the word
 enables of the bitmap.
 
-The worst path of `sqm_head_window` runs from the input `i_fetch` to the
-output `o_head_valid_next` without a register. On the RTL of `fa406d5` the
-setup repair of clock tree synthesis left it at -817.3 ps, and the hold
-repair then inserted 6,910 buffers, reached the flow's buffer limit
-(RSZ-0060) with -51.2 ps of hold slack left and stopped the flow. An earlier
-run on the RTL of `866244d` reached global routing and left the same path at
--943 ps to -965 ps. The flag is formed from the window's next state between
-two port delays of 40 % of the period, so routing cannot close it, and a
-register on `o_head_valid_next` is needed. That is a change of the slot
-loop, whose timing is listed in `doc/known_issues.rst`.
+`sqm_head_window` at four entries is routed with no DRC violation, but its
+worst setup path runs at the WC corner from the input `i_fetch` to the
+output `o_head_valid_next` without a register (-841.5 ps). The flag is
+formed from the window's next state between two port delays of 40 % of the
+period, so routing cannot close it, and a register on `o_head_valid_next` is
+needed. That is a change of the slot loop, whose timing is listed in
+`doc/known_issues.rst`.
 
 ## Unit by unit
 
@@ -110,7 +108,7 @@ The cell counts are those of the flow's synthesis (`synth_stat.txt`).
 | Unit | `PNR_PARAMS` | Cells after synthesis | Default size |
 |---|---|---|---|
 | `sqm_calendar` | `NUM_CLASSES=2 BUCKETS_PER_ZONE=256` | 24,547 | about 2 million cells |
-| `sqm_head_window` | `DEPTH=4` | 28,034 | about 45,000 cells |
+| `sqm_head_window` | `DEPTH=4` | 27,363 | about 45,000 cells |
 
 Two classes with two zones each give four bitmap planes, so the calendar
 keeps the plane selection by class and zone, both set ports and the clear,
