@@ -170,8 +170,8 @@ Each figure names the make target that measured it, and all were run on
 this machine. The figures of `make test`, `make formal`, `make coverage` and
 `make mutants` were measured on the RTL of this repository. `make synth`,
 `make synth BUILD=min`, `make gate`, `make walker-seeds`, `make loss` and
-`make long` ran on the RTL of `b5b26c3`, which differs from it only in a
-comment. `pnr/README.md` names the RTL of each layout.
+`make long` ran on the RTL of `4cfaabd`, which differs from it only in two
+comments. `pnr/README.md` names the RTL of each layout.
 
 | Result | Figure | Target |
 |---|---|---|
@@ -185,7 +185,7 @@ comment. `pnr/README.md` names the RTL of each layout.
 | A flow-table access every 1,000 cycles, 64-byte packets at 400 % load, both builds: longest wait for `o_pready`, enqueue rate during the accesses | 4 cycles (30 reads and 30 writes), 1.0000 per slot (29,503 in 59,006 cycles) | `make test` (`flow_table_load`) |
 | Share of the transmitted bytes of a backlogged flow whose inverse weight is written from 256 to 1,024 and then to 128, against its weight share among four flows | 0.3540, 0.1203 and 0.5217 against 0.3529, 0.1200 and 0.5217 (default), 0.3534, 0.1205 and 0.5213 (minimum), and every stamp takes the new weight from slot j + 2 on | `make test` (`weight_backlog`) |
 | Weight write to a flow whose packets wait behind 8, 12 or 16 flows of its class, placed in every slot from before the walker fetches it to after its first restamp, and 40 writes under random traffic at 105 % load | every stamp matches the model, both builds | `make test` (`weight_unfetched`) |
-| Walker under contention, every class with many flows a bucket or more apart, 300 % load of 64-byte packets, frequent MAC stalls and pushouts, 20,000 packets a seed, where the target is that all 1,000 seeds of the minimum build and all 100 of the default build pass | on the RTL of `b5b26c3`, 1,000 of 1,000 seeds (1001 to 2000) pass at the minimum build and 100 of 100 (1001 to 1100) at the default build | `make walker-seeds` |
+| Walker under contention, every class with many flows a bucket or more apart, 300 % load of 64-byte packets, frequent MAC stalls and pushouts, 20,000 packets a seed, where the target is that all 1,000 seeds of the minimum build and all 100 of the default build pass | on the RTL of `4cfaabd`, 1,000 of 1,000 seeds (1001 to 2000) pass at the minimum build and 100 of 100 (1001 to 1100) at the default build | `make walker-seeds` |
 | Calendar search returns the earliest set bucket half in zone order, 64 buckets, 2 classes | proved, unbounded (k-induction) | `make formal` |
 | Handle conservation and per-flow order at 16 flows, 16 cells, 1 delay class, 64 buckets | bounded proof, 34 steps, and 24 steps with a one-cycle reset | `make formal` |
 | Handle conservation and per-flow order at 128 cells in a narrowed environment (two flows in two classes, 64- and 9,216-byte packets, a descriptor every cycle, MAC stalled until the 8 transmit credits are spent, first five transfers and first 125 cycles fixed) | bounded proof, 44 steps (to cycle 168). Its cover run reaches a restart by pushout and a pushout in the slot after a departure at step 35, a departure in the slot after a pushout at step 37, and a pushout and a full discard at the discard port at step 38, and none of them earlier | `make formal-deep` (`conservation_narrow_deep`, `conservation_narrow_cover_deep`) |
@@ -193,8 +193,8 @@ comment. `pnr/README.md` names the RTL of each layout.
 | Gate-level test: the minimum build's netlist (457,670 cells and 15 RAM black boxes from `make synth BUILD=min` on the RTL of `4cfaabd`, with the behavioural RAM model `dv/gate/sqm_gate_ram.sv`), started from X in Icarus | passes: every control output 0 or 1 from the first cycle with reset low, 19 transmits in the order worked out from the specification, both discards with their reasons, register and flow-table accesses in the cycles the specification gives, 2,340 cycles | `make gate` |
 | Corner cases of the requirements, one directed test each: a finish time in the other zone while the current zone holds a flow, a class that restarts while a pushout is in flight, departures and pushouts back to back on one class, as when both would take one packet, a low-priority discard due with no low-priority packet buffered, a jumbo frame at the full mark, due-time wrap, and resets under traffic with an access in the first cycle after each | every run passes, and every cover point of these events is hit (`cp_zone_flip`, `cp_restart_by_pushout`, `cp_departure_after_pushout`, `cp_threshold_without_low`, `cp_fallback_discard`, `cp_jumbo_at_full_mark`, `cp_due_wrap`, `cp_reset_with_packets`) | `make test` (`zone_other` of the departure unit test, `pushout_restart`, `same_packet`, `no_low_packet`, `full_mark_jumbo`, `due_wrap`, `reset`, `reset_first_cycle`), `make coverage` |
 | Registers read at the addresses of `sw/sqm_regs.h` against its reset values and access types | every value and access type as the header gives, both builds | `make test` (`register_header`) |
-| Line and branch coverage, cover points, mutants | 99.4 % of lines (534 of 537), 99.5 % of branches (769 of 773), 38 of 40 cover points (`cp_search_clear_race` and `cp_stamp_before_late_lister` missed, see `doc/known_issues.rst`). 27 of 30 mutants killed and 3 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
-| Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds without resets, and the mixed parameter ends of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds | on the RTL of `b5b26c3`: all 20 acceptance seeds, all 10 further seeds and all 16 parameter-end lines pass, 0 mismatches, in one run of 2 hours 21 minutes on three jobs, at 513 s to 1,389 s an acceptance seed | `make long` |
+| Line and branch coverage, cover points, mutants | 99.5 % of lines (547 of 550), 99.5 % of branches (775 of 779), 38 of 40 cover points (`cp_search_clear_race` and `cp_stamp_before_late_lister` missed, see `doc/known_issues.rst`). 27 of 30 mutants killed and 3 proved equivalent | `make coverage`, `make mutants` in `.ci/run` |
+| Exact schedule at the default build: the 20 acceptance seeds with three resets under traffic and 200,000 packets after the last, and the 10 further seeds without resets, and the mixed parameter ends of `dv/tests/cases/params.txt` on the `flows_max` and `cells_max` builds | on the RTL of `4cfaabd`: all 20 acceptance seeds, all 10 further seeds and all 16 parameter-end lines pass, 0 mismatches, in one run of about 2 hours on three jobs, at 455 s to 968 s an acceptance seed | `make long` |
 
 ### Timing
 

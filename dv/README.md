@@ -97,9 +97,9 @@ seeds of `make walker-seeds` per build.
 
 | Run | Result | RTL |
 |---|---|---|
-| `make long` | all 20 acceptance seeds, all 10 further seeds and all 16 lines of `params.txt` pass with 0 mismatches, at 513 s to 1,389 s an acceptance seed (one run on three jobs) | `b5b26c3` |
+| `make long` | all 20 acceptance seeds, all 10 further seeds and all 16 lines of `params.txt` pass with 0 mismatches, at 455 s to 968 s an acceptance seed (one run on three jobs) | `4cfaabd` |
 
-The RTL of `b5b26c3` differs from this repository's only in a comment. The
+The RTL of `4cfaabd` differs from this repository's only in two comments. The
 README gives the results of `make loss` and `make walker-seeds`, which ran
 on it too.
 
