@@ -166,8 +166,8 @@ Verification
 * The departure unit testbench plays the admission unit, so it never sends
   an invalid descriptor, a threshold pushout or a candidate that waits for
   room.
-* A run of ``.ci/run`` limited to two cores takes 80 minutes, two thirds of
-  the 120 minutes that CI allows (see the README).
+* A run of ``.ci/run`` limited to two cores takes 91 minutes, three
+  quarters of the 120 minutes that CI allows (see the README).
 * ``make coverage`` lists two shortfalls of ``sqm_head_window_insert`` as
   known (``dv/coverage/known_shortfalls.txt``): the arm that places a new
   stamp before a late restamp that the walker lists

@@ -156,13 +156,12 @@ sped up the builds (`dv/unit/departure/run.sh` used 601 s of CPU time at
 `-O0`, 526 s at `-O1` and 518 s at `-Os`, measured on two cores).
 
 On this release `.ci/run`, limited to two cores (`taskset -c 0,1`), passed
-every target on a clean clone of `13de29a` with an empty `HOME` in
-1 hour 20 minutes (4,775 s), with 151 minutes of user and 7 of system CPU
-time (measured with `/usr/bin/time`). Later commits change only the
-documents, simulation checks of `sqm_departure_heads` and the layout of the
-model's own test. On eight cores a run of `1e6d0c9`, which this paragraph
-follows, passed every target in 21 minutes (1,251 s), with 147 minutes of
-user CPU time.
+every target on a clean clone of `bbfb5d0` with an empty `HOME` in
+1 hour 31 minutes (5,453 s), with 174 minutes of user and 7 of system CPU
+time (measured with `/usr/bin/time`). On eight cores a run of the same commit
+passed every target in 24 minutes (1,452 s), with 168 minutes of user CPU
+time. Later commits change only the documents and the reason texts of two
+lines of `dv/tests/cases/known_failures.txt`.
 
 ## Measured results
 
